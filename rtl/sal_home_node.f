@@ -1,0 +1,11 @@
+rtl/sal_pkg.sv
+-f rtl/sal_common.f
+rtl/sal_ingress.sv
+rtl/sal_tracker_table.sv
+rtl/sal_snoop_filter.sv
+rtl/sal_snoop_engine.sv
+rtl/sal_data_buffer.sv
+rtl/sal_mem_port.sv
+rtl/sal_mbd.sv
+rtl/sal_regs.sv
+rtl/sal_home_node.sv
