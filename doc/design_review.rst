@@ -1,0 +1,230 @@
+=========================
+Salado-HN Design Review
+=========================
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They tried to break it by working concrete cases
+through it step by step and recomputing its budgets, and each fault below was
+shown with its failing case and fixed in the plan. Section numbers in the fix
+column refer to the Salado-HN Interface Specification.
+
+1 First review
+==============
+
+Table 1 lists the faults found in the first review.
+
+.. list-table:: Table 1. Faults found in the first review
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR1
+     - C0 and C1 hold line X shared. A ReadUnique from C2 gets the data of C0
+       and completes while the invalidating snoop to C1 is still queued. C2
+       writes X, and after a barrier C1 still reads its old X although it
+       has seen a newer Y.
+     - High
+     - The last R beat, a dataless R and a B wait until all snoop responses
+       of the request are collated. The first beats are still forwarded
+       early (section 4.1).
+     - Not yet covered. Planned: readunique_slow_snoop, with one snoop queue
+       full and slow CRs, and an assertion that no final response precedes
+       collation.
+   * - DR2
+     - C0 holds A shared and has a CleanUnique queued. A ReadShared snoop
+       picks C0, which drops to Invalid and stays marked. The CleanUnique
+       then completes without data to a cluster that has no copy.
+     - High
+     - Requester rule 4: a cluster with a CleanUnique outstanding keeps its
+       copy on snoops that do not invalidate (sections 3 and 7).
+     - Not yet covered. Planned: cleanunique_lost_copy and its one-holder
+       variant, and the message model (make model).
+   * - DR3
+     - A WriteBack holds the only reserved tracker and waits behind the
+       active request of its line. That request and the normal trackers all
+       miss in full sets and need victims, and no tracker ever frees.
+     - High
+     - ``NUM_VICTIM_RESERVED`` trackers (two, one at proof size) are kept for
+       victims alone, and victims may also take any free tracker
+       (section 1.1).
+     - Not yet covered. Planned: victim_reserve, the completion proof
+       (make formal) and the pipeline model (make model).
+   * - DR4
+     - Seven ports stream reads, each with a single ARID. Holding same-ID
+       requests at ingress gives about 10 bytes per cycle against the 32 the
+       memory ports deliver.
+     - Medium
+     - Same-ID requests are admitted at once and put back in order at the
+       response (section 5.3).
+     - Not yet covered. Planned: same_id_order, and bandwidth with
+       single-ID streams.
+   * - DR5
+     - The enable of C1 is cleared while a DVM Sync waits for its DVM
+       Complete. The DVM Complete is refused because C1 is disabled, and the
+       Sync and the drain both hang.
+     - High
+     - CR, CD, acknowledges and DVM Complete from a draining or disabled
+       cluster are always accepted (section 10.3).
+     - Not yet covered. Planned: dvm_sync_drain.
+   * - DR6
+     - The enable of C0 is cleared while its WriteBack of A is still in its
+       input buffer. Drained reads 1, C1 reads a stale A from memory, and the
+       WriteBack lands afterwards.
+     - High
+     - The drain has two phases. The cluster stays a snoop target until its
+       input buffers and trackers are empty, and leaves the domain only then
+       (section 10.3).
+     - Not yet covered. Planned: drain_writeback.
+   * - DR7
+     - A ReadNoSnoop that makes no filter op has issued its AR. A victim for
+       its line is placed ahead of it as if it had not started, and two
+       requests are active on the line.
+     - Medium
+     - A request has started once it has issued anything, and one that
+       makes no filter op starts when it becomes active (section 5.6).
+     - Not yet covered. Planned: victim_nosnoop and the one-active-tracker
+       proof (make formal).
+   * - DR8
+     - Fifty-six requests to one hot line each wait for the requests ahead,
+       about 56 service times, which is past 2,000 cycles.
+     - High
+     - A cluster has at most one request per line, an I/O write releases
+       its line once posted, and the bound is stated as a formula
+       (sections 3, 4.1 and 6.2). A per-line admission limit was rejected,
+       because it only moves the wait into the input buffer, where the
+       request's time still runs.
+     - Not yet covered. Planned: hammer.
+   * - DR9
+     - With stale entries filling the filter, each miss needs a victim.
+       Eight reserved trackers, each held about 37 cycles per victim, cap
+       misses near 43% of the memory ports. With warm caches, fills and
+       evictions need 0.9 filter ops and 0.9 admissions per cycle.
+     - High
+     - Victims may take any free tracker, and the budget counts evictions.
+       The bandwidth target is tested with cold and with warm caches
+       (section 11).
+     - Not yet covered. Planned: bandwidth with cold and with warm caches.
+   * - DR10
+     - At layout size the line buffer in flops, the 128-bit input and output
+       registers and the filter rows come to 45,000 to 55,000 cells, past
+       the 40,000 cells of a whole-block layout.
+     - High
+     - The line buffer uses register-file macros at layout size too. make
+       synth reports cells per unit, and above 40,000 cells make pnr runs
+       unit by unit from one config and SDC.
+     - Not yet covered. Planned: make synth at layout size and make pnr.
+   * - DR11
+     - A ReadOnce of beat 3 from a UniqueDirty holder receives CD beats 0 to
+       3 in order, so its beat reaches R five cycles after the first CD
+       beat.
+     - Medium
+     - AC names the first beat the requester wants, and CD wraps from it
+       (section 2.8).
+     - latency, for the first CD beat to RVALID. Beat offsets 1 to 3 are
+       not yet covered. Planned: forward_offsets.
+   * - DR12
+     - In broadcast mode each coherent request snoops four clusters. Eight
+       snoops in flight and 32-cycle answers hold coherent traffic to about
+       a quarter of a request per cycle, and memory reads wait for all
+       responses.
+     - Medium
+     - The latency and bandwidth targets name filter hits and misses, so
+       they are measured in filter mode. Broadcast figures are reported
+       beside them (section 11).
+     - latency, in filter mode. Broadcast mode is not yet covered. Planned:
+       latency_broadcast and bandwidth_broadcast.
+
+The reviewers also worked through these cases and found them sound: the
+writeback race against invalidating and non-invalidating snoops, a single
+dirty owner through each read type with PassDirty, the unique hint against
+the granted states, ReadClean hitting UniqueDirty, a partial WriteUnique over
+SharedDirty in either arrival order, a posted write followed by a read of the
+same line, mode changes with traffic in flight, re-enabling a cluster with
+stale presence bits, the first request after reset, full snoop queues and
+exhausted memory IDs.
+
+2 Second review
+===============
+
+The plan as fixed was reviewed again in the same way. Table 2 lists the
+faults found. Each fix is a decided rule of the interface specification.
+
+.. list-table:: Table 2. Faults found in the second review
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR13
+     - C0 holds A UniqueDirty. A ReadClean from C1 gets the data clean, and
+       the home owes a posted write of the dirty data. The RACK of C1
+       releases the line before the memory port has taken that write, so a
+       following ReadOnce of A, finding no cached data, reads the stale line
+       from memory.
+     - High
+     - Rule R1: no request releases its line until the memory port has
+       taken the writes it owes (section 4.1).
+     - Not yet covered. Planned: readclean_hit_ud followed by a ReadOnce of
+       the line, and the message model (make model).
+   * - DR14
+     - C0 holds A SharedClean and writes part of it with WriteUnique,
+       keeping its updated copy. The filter entry is freed, so C0 is no
+       longer marked. A ReadUnique from C1 then misses, C1 writes A, and C0
+       still reads its old copy.
+     - High
+     - Rule R2: WriteUnique and WriteLineUnique clear the other presence
+       bits and the unique hint and leave the requester's bit as it was
+       (section 4.5).
+     - Not yet covered. Planned: writeunique_keeps_copy and the message
+       model (make model).
+   * - DR15
+     - C0 sends reads A, B and C with one ID. A waits in its line queue
+       while B and C start, and lookups of other requests evict the entries
+       of their lines. The victims take the victim-only trackers and wait
+       behind B and C, which wait for the response of A. A then needs a
+       victim, and with the normal trackers full nothing frees.
+     - High
+     - Rule R3: a request may not start before its same-ID predecessor has
+       started (section 6.1).
+     - Not yet covered. Planned: same_id_victim, the completion proof
+       (make formal) and the pipeline model (make model).
+   * - DR16
+     - The four clusters stream WriteBacks with warm caches. Writebacks may
+       take trackers down to the victim-only reserve, so the free count
+       stays at the ordinary reserve and an older ReadShared at ingress is
+       never admitted while younger writebacks keep coming in.
+     - High
+     - Rule R4: while an older request waits for a tracker, younger
+       writebacks are admitted only while fewer than ``WRITEBACK_LIMIT``
+       hold trackers (section 6.1).
+     - Not yet covered. Planned: writeback_flood.
+   * - DR17
+     - C1 has a DVM Sync of its own outstanding when its enable is cleared. Its
+       input buffers are empty and no tracker holds its request, so it
+       leaves the domain and Drained reads 1. C1 is powered down, and the
+       DVM Complete for its Sync is then sent to a cluster that cannot
+       answer.
+     - High
+     - Rule R5: a draining cluster stays in the domain while a barrier, DVM
+       message or Sync that it issued is outstanding, up to its CR to the
+       DVM Complete (section 10.3).
+     - Not yet covered. Planned: dvm_sync_drain with the Sync issued by the
+       draining cluster.
+   * - DR18
+     - Three I/O ports stream writes to one hot line. Nothing limits their
+       requests per line, so they fill the normal trackers on it, and a
+       cluster request behind them waits about 50 service times, past
+       2,000 cycles.
+     - High
+     - Rule R6: an I/O port holds at most ``IO_LINE_LIMIT`` trackers per
+       line, and the bound is recomputed with it (sections 6.1 to 6.3). The
+       worst-case bound for an I/O request held by R6 remains above 2,000
+       cycles (section 6.3).
+     - Not yet covered. Planned: hammer.

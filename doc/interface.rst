@@ -1,0 +1,1931 @@
+==================================
+Salado-HN Interface Specification
+==================================
+
+1 Block and configurations
+==========================
+
+Salado-HN is the coherent home node of the SoC. It serializes all shareable
+accesses made by four caching CPU clusters (C0 to C3) and three I/O-coherent
+masters (IO0 to IO2), keeps an inclusive snoop filter of the lines each
+cluster may hold, and reaches memory through two 128-bit AXI4 master ports.
+Requests are processed in the sequence of AMBA ACE Protocol Chapter 1,
+section C1.5. A request is accepted at its port, ordered behind earlier
+requests to its line, looked up in the filter, snooped at the holders where
+needed, served from memory when no snooped cache supplies the data, and
+completed toward the requester.
+
+The requester ports carry a coherent protocol defined for this block. It uses
+the transaction set and the cache-state model (UniqueClean, UniqueDirty,
+SharedClean, SharedDirty) of AMBA ACE Protocol Chapter 1, sections C1.2.3 and
+C1.4, with opcodes and encodings defined in ``sal_pkg``. No ACE compliance is
+claimed.
+
+The block has one clock (``i_clk``) and one synchronous active-low reset
+(``i_rst_n``). A line is 64 bytes, carried as four 16-byte beats, and a
+physical address is 40 bits.
+
+1.1 Parameters
+--------------
+
+Table 1 lists the top-level parameters of ``sal_home_node`` and their values
+in the three configurations built from the same design.
+
+.. list-table:: Table 1. Parameters and configurations
+   :header-rows: 1
+   :widths: 24 36 12 14 14
+
+   * - Parameter
+     - Meaning
+     - Full size (make synth)
+     - Layout size (make pnr)
+     - Proof size (make formal)
+   * - ``NUM_CLUSTERS``
+     - Cluster ports
+     - 4
+     - 4
+     - 2
+   * - ``NUM_IO_PORTS``
+     - I/O ports
+     - 3
+     - 3
+     - 1
+   * - ``NUM_TRACKERS``
+     - Transaction trackers
+     - 64
+     - 16
+     - 4
+   * - ``NUM_RESERVED``
+     - Trackers that only writebacks and filter victims may take
+     - 8
+     - 4
+     - 2
+   * - ``NUM_VICTIM_RESERVED``
+     - Of those, trackers that only filter victims may take
+     - 2
+     - 2
+     - 1
+   * - ``SF_SETS``
+     - Filter sets, split over two banks by set index bit 0
+     - 2,048
+     - 256
+     - chosen per proof
+   * - ``SF_WAYS``
+     - Filter ways
+     - 16
+     - 16
+     - chosen per proof
+   * - ``SNOOPS_IN_FLIGHT``
+     - Snoops outstanding per cluster
+     - 8
+     - 8
+     - 2
+   * - ``MEM_READ_IDS``
+     - AXI read IDs per memory port
+     - 32
+     - 32
+     - 32
+   * - ``MEM_WRITE_IDS``
+     - AXI write IDs per memory port
+     - 16
+     - 16
+     - 16
+   * - ``WRITEBACK_LIMIT``
+     - Writeback trackers while an older request waits (rule R4)
+     - 6
+     - 6
+     - 6
+   * - ``IO_LINE_LIMIT``
+     - Trackers per I/O port and line (rule R6)
+     - 2
+     - 2
+     - 2
+
+Table 2 lists the fixed constants of ``sal_pkg`` that shape the ports. The
+package also sets the upper bounds of the parameters (4 clusters, 8 requester
+ports, 64 trackers).
+
+.. list-table:: Table 2. Package constants
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Constant
+     - Value
+     - Use
+   * - ``ADDR_WIDTH``
+     - 40
+     - Physical address bits on all channels
+   * - ``DATA_WIDTH``
+     - 128
+     - Data bits per beat (16 bytes)
+   * - ``STRB_WIDTH``
+     - 16
+     - Write strobes per beat
+   * - ``BEATS_PER_LINE``
+     - 4
+     - Beats in a 64-byte line
+   * - ``REQ_ID_WIDTH``
+     - 8
+     - Requester ID bits (AR, AW, R, B)
+   * - ``MEM_ID_WIDTH``
+     - 6
+     - Memory port ID bits
+   * - ``APB_ADDR_WIDTH``
+     - 12
+     - APB address bits
+   * - ``APB_DATA_WIDTH``
+     - 32
+     - APB data bits
+
+2 Ports and channels
+====================
+
+Requester ports are numbered as one list, clusters first. Cluster Cc is port
+c and I/O port IOi is port ``NUM_CLUSTERS`` + i, so IO0 is port 4 at full size.
+This number appears in the error log. Each requester signal is a packed array
+with one element per port of its kind, element c for cluster Cc and element i
+for IOi.
+
+2.1 Clock, reset and interrupt
+------------------------------
+
+Table 3 lists the block-level signals.
+
+.. list-table:: Table 3. Clock, reset and interrupt
+   :header-rows: 1
+   :widths: 20 8 12 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Block clock, 425 MHz. All ports are synchronous to it.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low (section 9)
+   * - ``o_interrupt``
+     - out
+     - 1
+     - Error interrupt, level, registered (section 10)
+
+2.2 Cluster ports
+-----------------
+
+Table 4 lists the signals of a cluster port. Each signal is an array of
+``NUM_CLUSTERS`` elements of the type shown. The payload types are given in
+section 2.6.
+
+.. list-table:: Table 4. Cluster port signals
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_cluster_ar_valid``
+     - in
+     - logic
+     - Read address channel valid
+   * - ``o_cluster_ar_ready``
+     - out
+     - logic
+     - Read address channel ready
+   * - ``i_cluster_ar``
+     - in
+     - ``sal_ar_t``
+     - Read-channel request (reads, CleanUnique, MakeUnique, maintenance,
+       DVM, barrier AR half)
+   * - ``o_cluster_r_valid``
+     - out
+     - logic
+     - Read data channel valid
+   * - ``i_cluster_r_ready``
+     - in
+     - logic
+     - Read data channel ready
+   * - ``o_cluster_r``
+     - out
+     - ``sal_r_t``
+     - Read data beat with its response bits
+   * - ``i_cluster_aw_valid``
+     - in
+     - logic
+     - Write address channel valid
+   * - ``o_cluster_aw_ready``
+     - out
+     - logic
+     - Write address channel ready
+   * - ``i_cluster_aw``
+     - in
+     - ``sal_aw_t``
+     - Write-channel request (writes, Evict, barrier AW half)
+   * - ``i_cluster_w_valid``
+     - in
+     - logic
+     - Write data channel valid
+   * - ``o_cluster_w_ready``
+     - out
+     - logic
+     - Write data channel ready
+   * - ``i_cluster_w``
+     - in
+     - ``sal_w_t``
+     - Write data beat
+   * - ``o_cluster_b_valid``
+     - out
+     - logic
+     - Write response valid
+   * - ``i_cluster_b_ready``
+     - in
+     - logic
+     - Write response ready
+   * - ``o_cluster_b``
+     - out
+     - ``sal_b_t``
+     - Write response
+   * - ``o_cluster_ac_valid``
+     - out
+     - logic
+     - Snoop address valid
+   * - ``i_cluster_ac_ready``
+     - in
+     - logic
+     - Snoop address ready
+   * - ``o_cluster_ac``
+     - out
+     - ``sal_ac_t``
+     - Snoop address and snoop opcode
+   * - ``i_cluster_cr_valid``
+     - in
+     - logic
+     - Snoop response valid
+   * - ``o_cluster_cr_ready``
+     - out
+     - logic
+     - Snoop response ready
+   * - ``i_cluster_cr``
+     - in
+     - ``sal_cr_t``
+     - Snoop response bits
+   * - ``i_cluster_cd_valid``
+     - in
+     - logic
+     - Snoop data valid
+   * - ``o_cluster_cd_ready``
+     - out
+     - logic
+     - Snoop data ready
+   * - ``i_cluster_cd``
+     - in
+     - ``sal_cd_t``
+     - Snoop data beat
+   * - ``i_cluster_rack``
+     - in
+     - logic
+     - Read acknowledge, one-cycle pulse
+   * - ``i_cluster_wack``
+     - in
+     - logic
+     - Write acknowledge, one-cycle pulse
+
+2.3 I/O ports
+-------------
+
+Table 5 lists the signals of an I/O port. Each signal is an array of
+``NUM_IO_PORTS`` elements. An I/O port has no snoop channels and no
+acknowledges.
+
+.. list-table:: Table 5. I/O port signals
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_io_ar_valid``, ``o_io_ar_ready``, ``i_io_ar``
+     - in, out, in
+     - logic, logic, ``sal_ar_t``
+     - Read address channel
+   * - ``o_io_r_valid``, ``i_io_r_ready``, ``o_io_r``
+     - out, in, out
+     - logic, logic, ``sal_r_t``
+     - Read data channel
+   * - ``i_io_aw_valid``, ``o_io_aw_ready``, ``i_io_aw``
+     - in, out, in
+     - logic, logic, ``sal_aw_t``
+     - Write address channel
+   * - ``i_io_w_valid``, ``o_io_w_ready``, ``i_io_w``
+     - in, out, in
+     - logic, logic, ``sal_w_t``
+     - Write data channel
+   * - ``o_io_b_valid``, ``i_io_b_ready``, ``o_io_b``
+     - out, in, out
+     - logic, logic, ``sal_b_t``
+     - Write response channel
+
+2.4 Memory ports
+----------------
+
+Table 6 lists the signals of the two AXI4 master ports. Each signal is an
+array of two elements. Element b carries the accesses to lines whose line
+address bit 0 (address bit 6) equals b.
+
+.. list-table:: Table 6. Memory port signals
+   :header-rows: 1
+   :widths: 24 8 16 52
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``o_mem_ar_valid``, ``i_mem_ar_ready``, ``o_mem_ar``
+     - out, in, out
+     - logic, logic, ``sal_mem_ar_t``
+     - Read address channel
+   * - ``i_mem_r_valid``, ``o_mem_r_ready``, ``i_mem_r``
+     - in, out, in
+     - logic, logic, ``sal_mem_r_t``
+     - Read data channel
+   * - ``o_mem_aw_valid``, ``i_mem_aw_ready``, ``o_mem_aw``
+     - out, in, out
+     - logic, logic, ``sal_mem_aw_t``
+     - Write address channel
+   * - ``o_mem_w_valid``, ``i_mem_w_ready``, ``o_mem_w``
+     - out, in, out
+     - logic, logic, ``sal_mem_w_t``
+     - Write data channel
+   * - ``i_mem_b_valid``, ``o_mem_b_ready``, ``i_mem_b``
+     - in, out, in
+     - logic, logic, ``sal_mem_b_t``
+     - Write response channel
+
+2.5 APB register port
+---------------------
+
+Table 7 lists the APB slave signals. The slave runs on ``i_clk``.
+
+.. list-table:: Table 7. APB signals
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_apb_psel``
+     - in
+     - 1
+     - Select
+   * - ``i_apb_penable``
+     - in
+     - 1
+     - Access phase
+   * - ``i_apb_pwrite``
+     - in
+     - 1
+     - Write when 1
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - Byte offset of the register
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     - Read data
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - High in the access phase outside reset (no wait states)
+   * - ``o_apb_pslverr``
+     - out
+     - 1
+     - Error on an unmapped offset or a write to a read-only register
+
+2.6 Channel payloads
+--------------------
+
+Table 8 gives the fields of each payload type with their bit positions in the
+packed structure.
+
+.. list-table:: Table 8. Payload fields
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Type
+     - Bits
+     - Fields
+   * - ``sal_ar_t``, ``sal_aw_t``
+     - 68
+     - id [67:60], addr [59:20], len [19:12], size [11:9], burst [8:7],
+       opcode [6:2], domain [1:0]
+   * - ``sal_w_t``, ``sal_mem_w_t``
+     - 145
+     - data [144:17], strb [16:1], last [0]
+   * - ``sal_r_t``
+     - 141
+     - id [140:133], data [132:5], resp [4:1] (IsShared [4], PassDirty [3],
+       response [2:1]), last [0]
+   * - ``sal_b_t``
+     - 10
+     - id [9:2], resp [1:0]
+   * - ``sal_ac_t``
+     - 44
+     - addr [43:4], snoop [3:0]
+   * - ``sal_cr_t``
+     - 5
+     - WasUnique [4], IsShared [3], PassDirty [2], Error [1],
+       DataTransfer [0]
+   * - ``sal_cd_t``
+     - 129
+     - data [128:1], last [0]
+   * - ``sal_mem_ar_t``, ``sal_mem_aw_t``
+     - 59
+     - id [58:53], addr [52:13], len [12:5], size [4:2], burst [1:0]
+   * - ``sal_mem_r_t``
+     - 137
+     - id [136:131], data [130:3], resp [2:1], last [0]
+   * - ``sal_mem_b_t``
+     - 8
+     - id [7:2], resp [1:0]
+
+2.7 Encodings
+-------------
+
+Table 9 gives the request opcodes, the channel each is sent on, the ports that
+may send it, its W beats and its response. Any other value, and an opcode
+sent on the other channel, counts as an unknown opcode. A barrier is sent as
+two halves with the same opcode, one on AR and one on AW.
+
+.. list-table:: Table 9. Request opcodes
+   :header-rows: 1
+   :widths: 26 8 10 12 14 30
+
+   * - Opcode
+     - Value
+     - Channel
+     - Ports
+     - W beats
+     - Response
+   * - ReadNoSnoop
+     - 0x00
+     - AR
+     - all
+     - none
+     - R, len + 1 beats
+   * - ReadOnce
+     - 0x01
+     - AR
+     - all
+     - none
+     - R, len + 1 beats
+   * - ReadClean
+     - 0x02
+     - AR
+     - clusters
+     - none
+     - R, len + 1 beats
+   * - ReadNotSharedDirty
+     - 0x03
+     - AR
+     - clusters
+     - none
+     - R, len + 1 beats
+   * - ReadShared
+     - 0x04
+     - AR
+     - clusters
+     - none
+     - R, len + 1 beats
+   * - ReadUnique
+     - 0x05
+     - AR
+     - clusters
+     - none
+     - R, len + 1 beats
+   * - CleanUnique
+     - 0x06
+     - AR
+     - clusters
+     - none
+     - R, one dataless beat, or four data beats under race rule 2
+   * - MakeUnique
+     - 0x07
+     - AR
+     - clusters
+     - none
+     - R, one dataless beat
+   * - CleanShared
+     - 0x08
+     - AR
+     - all
+     - none
+     - R, one dataless beat
+   * - CleanInvalid
+     - 0x09
+     - AR
+     - all
+     - none
+     - R, one dataless beat
+   * - MakeInvalid
+     - 0x0A
+     - AR
+     - all
+     - none
+     - R, one dataless beat
+   * - DVM message
+     - 0x0C
+     - AR
+     - clusters
+     - none
+     - R, one dataless beat
+   * - DVM Sync
+     - 0x0D
+     - AR
+     - clusters
+     - none
+     - R, one dataless beat
+   * - DVM Complete
+     - 0x0E
+     - AR
+     - clusters
+     - none
+     - R, one dataless beat
+   * - WriteNoSnoop
+     - 0x10
+     - AW
+     - all
+     - len + 1
+     - B
+   * - WriteUnique
+     - 0x11
+     - AW
+     - all
+     - len + 1
+     - B
+   * - WriteLineUnique
+     - 0x12
+     - AW
+     - all
+     - 4
+     - B
+   * - WriteBack
+     - 0x13
+     - AW
+     - clusters
+     - len + 1
+     - B
+   * - WriteClean
+     - 0x14
+     - AW
+     - clusters
+     - len + 1
+     - B
+   * - WriteEvict
+     - 0x15
+     - AW
+     - clusters
+     - len + 1
+     - B
+   * - Evict
+     - 0x16
+     - AW
+     - clusters
+     - none
+     - B
+   * - Memory barrier
+     - 0x18
+     - AR and AW
+     - all
+     - none
+     - R on the AR half, B on the AW half
+   * - Synchronization barrier
+     - 0x19
+     - AR and AW
+     - all
+     - none
+     - R on the AR half, B on the AW half
+
+Table 10 gives the snoop opcodes on AC and the requests that send each.
+
+.. list-table:: Table 10. Snoop opcodes
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Snoop opcode
+     - Value
+     - Sent for
+   * - ``SNP_READ_ONCE``
+     - 0x0
+     - ReadOnce
+   * - ``SNP_READ_CLEAN``
+     - 0x1
+     - ReadClean
+   * - ``SNP_READ_NOT_SHARED_DIRTY``
+     - 0x2
+     - ReadNotSharedDirty
+   * - ``SNP_READ_SHARED``
+     - 0x3
+     - ReadShared
+   * - ``SNP_READ_UNIQUE``
+     - 0x4
+     - ReadUnique, CleanUnique performed as ReadUnique (race rule 2)
+   * - ``SNP_CLEAN_SHARED``
+     - 0x5
+     - CleanShared
+   * - ``SNP_CLEAN_INVALID``
+     - 0x6
+     - CleanInvalid, CleanUnique, WriteUnique, filter victims
+   * - ``SNP_MAKE_INVALID``
+     - 0x7
+     - MakeInvalid, MakeUnique, WriteLineUnique
+   * - ``SNP_DVM_MESSAGE``
+     - 0x8
+     - A DVM message forwarded to the other clusters
+   * - ``SNP_DVM_SYNC``
+     - 0x9
+     - A DVM Sync forwarded to the other clusters
+   * - ``SNP_DVM_COMPLETE``
+     - 0xA
+     - DVM Complete sent to the cluster that issued a DVM Sync
+
+Table 11 gives the shareability domains and the requests that may carry each.
+Inner and outer are treated alike, because all clusters belong to both.
+Barriers and DVM requests may carry any domain, and barriers are handled at
+system domain.
+
+.. list-table:: Table 11. Domains
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Domain
+     - Value
+     - Allowed for
+   * - Non-shareable
+     - 0
+     - ReadNoSnoop, WriteNoSnoop
+   * - Inner
+     - 1
+     - Coherent, writeback and maintenance requests
+   * - Outer
+     - 2
+     - Coherent, writeback and maintenance requests
+   * - System
+     - 3
+     - ReadNoSnoop, WriteNoSnoop, CleanShared, CleanInvalid, MakeInvalid
+
+Table 12 gives the R response bits. The block never returns EXOKAY or DECERR
+on a requester port, and the B response uses the same two-bit codes.
+
+.. list-table:: Table 12. R and B response bits
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Field
+     - Bits
+     - Meaning
+   * - IsShared
+     - RRESP[3]
+     - Another cluster may hold the line after this response (section 4.1)
+   * - PassDirty
+     - RRESP[2]
+     - The requester takes over the duty to write the line back
+   * - Response
+     - RRESP[1:0], BRESP[1:0]
+     - OKAY (0) or SLVERR (2)
+
+Table 13 gives the snoop response bits on CR and how the block uses them.
+
+.. list-table:: Table 13. Snoop response bits
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Bit
+     - Position
+     - Meaning
+   * - DataTransfer
+     - 0
+     - A four-beat CD burst follows for this snoop
+   * - Error
+     - 1
+     - The snooped cache had an error, passed to the requester and logged
+   * - PassDirty
+     - 2
+     - The data is dirty and the home takes over the write-back duty. Only
+       valid with DataTransfer.
+   * - IsShared
+     - 3
+     - The snooped cache keeps a copy
+   * - WasUnique
+     - 4
+     - The snooped cache held the line in a unique state
+
+IsShared and WasUnique from CR do not change the granted state, which is
+decided from the filter (section 4.1).
+
+2.8 Channel rules
+-----------------
+
+All channels follow the AXI4 valid and ready rules, on the inputs and on the
+outputs of the block. The requester protocol adds these rules:
+
+1. A line request is an INCR burst of 16-byte beats (size 4) that stays
+   within its 64-byte line. The first beat is address bits 5:4, the burst
+   has len + 1 beats, and first beat + len must not exceed 3. Address bits
+   3:0 are ignored. Barriers and DVM requests are not checked for burst,
+   size or length.
+2. A read response returns the beats from the first to the last in increasing
+   order, with RLAST on the last. A dataless response is one beat with RLAST
+   set, and its data is undefined. The beats of two responses are never
+   interleaved on one port.
+3. A write carries the W beats given in Table 9, with strobes marking the
+   bytes written. Evict and barriers carry no W beats, and an AW with an
+   unknown opcode carries len + 1. W beats follow the order of their AW
+   requests and may arrive before their AW.
+4. A cluster pulses RACK for one cycle for each R handshake with RLAST, and
+   WACK for one cycle for each B handshake, in handshake order on each
+   channel and no earlier than the cycle after the handshake. This includes
+   dataless, barrier, DVM and error responses.
+5. A cluster returns CR in AC order and CD bursts in CR order, one four-beat
+   burst for each CR with DataTransfer set. The CR of a snoop is returned no
+   later than the first beat of its CD burst.
+6. The block keeps at most ``SNOOPS_IN_FLIGHT`` snoops outstanding per
+   cluster. A snoop is outstanding from its AC handshake until its CR and,
+   with DataTransfer, its last CD beat.
+
+For a line snoop, AC carries the line address with the beat field (address
+bits 5:4) set to the first beat the requester asked for. That is the
+requester's first beat for ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared
+and ReadUnique, and beat 0 for all other snoops. The CD burst always returns
+the whole line, starting at the AC beat and wrapping. Table 14 gives the beat
+order. A DVM snoop carries the DVM payload in its address, and the address of
+a ``SNP_DVM_COMPLETE`` snoop must be ignored.
+
+.. list-table:: Table 14. CD beat order
+   :header-rows: 1
+   :widths: 30 70
+
+   * - AC beat (address bits 5:4)
+     - CD beats in order
+   * - 0
+     - 0, 1, 2, 3
+   * - 1
+     - 1, 2, 3, 0
+   * - 2
+     - 2, 3, 0, 1
+   * - 3
+     - 3, 0, 1, 2
+
+On the memory ports a read is always a whole line, address
+{line, 6'b0}, len 3, size 4, INCR. A write has address
+{line, first beat, 4'b0}, len last beat minus first beat, size 4, INCR, and
+carries strobes. Each port uses read IDs 0 to ``MEM_READ_IDS`` - 1 and write
+IDs 0 to ``MEM_WRITE_IDS`` - 1, and never reuses an ID before its response.
+As AXI4 allows, memory may return different IDs out of order and may
+interleave their read beats. Any response other than OKAY is an error.
+
+3 Requester rules
+=================
+
+The block relies on the following rules, which all requesters obey. The
+testbench models obey them and check them on their traffic.
+
+1. **Independence.** A requester answers snoops (AC, CR, CD), sends
+   acknowledges, takes R and B beats and supplies the W beats of each AW it
+   has issued without waiting on any of its requests.
+2. **One request per line.** A cluster has at most one outstanding request
+   per line, counted from its AR or AW handshake until it sends the
+   acknowledge of the response. I/O ports have no such limit (rule R6 holds
+   them in the block).
+3. **Writeback keeps the line.** A cluster with a WriteBack, WriteClean,
+   WriteEvict or Evict outstanding keeps the line until that request's B and
+   answers snoops to the line as if the request had not been issued (race
+   rule 1).
+4. **CleanUnique keeps the copy.** A cluster with a CleanUnique outstanding
+   keeps its copy on any snoop that does not invalidate, that is on
+   ``SNP_READ_ONCE``, ``SNP_READ_CLEAN``, ``SNP_READ_NOT_SHARED_DIRTY``,
+   ``SNP_READ_SHARED`` and ``SNP_CLEAN_SHARED`` (race rule 2).
+5. **Issue states.** A cluster issues each request only from the states in
+   Table 15.
+6. **Snoop answers.** A cluster answers each snoop as Table 16 allows.
+7. **Whole lines.** ReadClean, ReadNotSharedDirty, ReadShared and ReadUnique
+   ask for the whole line (beat 0, len 3), and WriteLineUnique carries the
+   whole line with all strobes set. Dataless, barrier and DVM requests carry
+   len 0. The block does not check this rule.
+8. **Barriers.** A requester sends a barrier on both AR and AW and issues no
+   further request until both halves have been answered (AMBA ACE Protocol
+   Chapter 1, section C1.6.2). It has at most one barrier outstanding per
+   channel.
+9. **DVM.** A cluster has at most one DVM Sync outstanding, counted until its
+   CR to the DVM Complete snoop. A cluster that receives ``SNP_DVM_SYNC``
+   sends DVM Complete on its AR once the operations the Sync covers are done.
+   A DVM request uses an ID that no outstanding read of the port uses,
+   because DVM responses are not ordered with line requests.
+10. **Reset.** Requesters are reset with the block (section 9).
+
+Table 15 gives the states from which a cluster may issue each request. I/O
+ports hold no copies.
+
+.. list-table:: Table 15. Cluster issue states
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request
+     - Line state in the issuing cluster
+   * - ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, ReadOnce
+     - Invalid
+   * - CleanUnique
+     - SharedClean, SharedDirty
+   * - MakeUnique, WriteUnique, WriteLineUnique
+     - Invalid, SharedClean
+   * - WriteBack, WriteClean
+     - UniqueDirty, SharedDirty
+   * - WriteEvict
+     - UniqueClean
+   * - Evict
+     - UniqueClean, SharedClean
+   * - ReadNoSnoop, WriteNoSnoop
+     - Invalid (non-shareable or system addresses are not cached)
+   * - CleanShared, CleanInvalid, MakeInvalid
+     - Any. The requester maintains its copy (AMBA ACE Protocol Chapter 1,
+       section C1.4.4).
+
+Table 16 gives the legal answers to each snoop, following AMBA ACE Protocol
+Chapter 1, sections C1.2.3 and C1.4. PassDirty is set only with data from a
+dirty line.
+
+.. list-table:: Table 16. Legal snoop answers
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Snoop
+     - Clean line
+     - Dirty line
+   * - ``SNP_READ_ONCE``
+     - Data optional. Unchanged, SharedClean or Invalid.
+     - Data required. Without PassDirty, unchanged or SharedDirty. With
+       PassDirty, SharedClean or Invalid.
+   * - ``SNP_READ_CLEAN``, ``SNP_READ_NOT_SHARED_DIRTY``,
+       ``SNP_READ_SHARED``
+     - Data optional. SharedClean or Invalid.
+     - Data required. Without PassDirty, SharedDirty. With PassDirty,
+       SharedClean or Invalid.
+   * - ``SNP_READ_UNIQUE``, ``SNP_CLEAN_INVALID``
+     - Data optional. Invalid.
+     - Data with PassDirty. Invalid.
+   * - ``SNP_CLEAN_SHARED``
+     - No data needed. Unchanged, SharedClean or Invalid.
+     - Data with PassDirty. UniqueClean (from UniqueDirty only), SharedClean
+       or Invalid.
+   * - ``SNP_MAKE_INVALID``
+     - No data. Invalid.
+     - No data. Invalid.
+   * - ``SNP_DVM_MESSAGE``, ``SNP_DVM_SYNC``, ``SNP_DVM_COMPLETE``
+     - No data, no line state
+     - No data, no line state
+
+Rules 3 and 4 take precedence over Table 16 for the line concerned.
+
+Table 17 lists what the testbench checks on the block's side of these rules.
+
+.. list-table:: Table 17. Checks made by the testbench models
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Check
+     - Made by
+   * - Each AC carries a snoop opcode of Table 10
+     - Cluster model
+   * - No snoop arrives for a line between the cluster's response on it and
+       its acknowledge
+     - Cluster model
+   * - No more than ``SNOOPS_IN_FLIGHT`` snoops are outstanding, and
+       ``SNP_DVM_COMPLETE`` arrives only while the cluster has a Sync
+       outstanding
+     - Cluster model
+   * - Each request gets one response, and same-ID responses come in
+       request order
+     - Reference model
+   * - Granted states are legal (IsShared 0 only when no other cache holds a
+       copy, PassDirty only where Table 19 allows it, one dirty owner)
+     - Reference model
+   * - Each data beat equals the latest value of its bytes
+     - Golden memory model
+   * - Each memory access uses the port of its line, and each read is a whole
+       line
+     - Memory model
+
+4 Transactions
+==============
+
+4.1 Common rules
+----------------
+
+*Holders* are the clusters that the filter marks present for the line, that
+are in the domain (section 10.3) and that are not the requester. *Others* are
+all clusters in the domain but the requester. In filter mode a request snoops
+the holders, and in broadcast mode it snoops the others. The requester itself
+is never snooped.
+
+**One-holder rule.** In filter mode, a ReadOnce, ReadClean,
+ReadNotSharedDirty or ReadShared whose filter entry has the unique hint clear
+snoops one holder first, chosen by the block. If that holder returns no data,
+the remaining holders are snooped together. Other snooping requests, and all
+requests in broadcast mode, snoop all their targets at once.
+
+**Memory reads.** A read with no targets reads memory at once. A read with
+targets reads memory only when no snoop returned data, after all snoop
+responses are in. The first data-carrying snoop response supplies the data.
+Dirty data that the requester may not take, whether from that response or a
+later one, is written to memory as a posted write.
+
+**Granted state.** For ReadClean, ReadNotSharedDirty and ReadShared, IsShared
+is 1 when another cluster in the domain is still marked present after the
+filter update, and it is 0 in all other responses. The filter
+over-approximates, so IsShared can be 1 when no other cache holds the line.
+PassDirty is 1 only when the forwarded snoop response passed dirty data and
+the request is ReadShared, ReadUnique or a CleanUnique performed as
+ReadUnique.
+
+**Response timing.** The first R beats are sent as soon as their data is in
+the block. The last R beat, a dataless R and a B are sent only after all
+snoop responses of the request have been collated.
+
+**Rule R1.** No request releases its line until the memory port has taken the
+AW and all W beats of each write the request owes, whatever R handshake or
+acknowledge has arrived. For a write whose B the request waits for, the line
+is held until that B.
+
+**Release and free.** Table 18 gives when a request releases its line to the
+next request in the line queue and when its tracker is freed. Rule R1 applies
+throughout.
+
+.. list-table:: Table 18. Line release and tracker free
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Request
+     - Line released
+     - Tracker freed
+   * - Any cluster request
+     - At the acknowledge (RACK or WACK)
+     - At the acknowledge
+   * - I/O read or dataless request
+     - At the R handshake with RLAST
+     - At the R handshake with RLAST
+   * - I/O write
+     - When its snoops are collated and its memory write has been taken
+     - At the B handshake
+   * - Filter victim
+     - When its snoops are collated and its dirty data write has been taken
+     - With the line
+
+4.2 Coherent reads
+------------------
+
+Table 19 gives the behaviour of the coherent reads.
+
+.. list-table:: Table 19. Coherent reads
+   :header-rows: 1
+   :widths: 16 17 17 17 17 16
+
+   * -
+     - ReadOnce
+     - ReadClean
+     - ReadNotSharedDirty
+     - ReadShared
+     - ReadUnique
+   * - Snoop
+     - ``SNP_READ_ONCE``
+     - ``SNP_READ_CLEAN``
+     - ``SNP_READ_NOT_SHARED_DIRTY``
+     - ``SNP_READ_SHARED``
+     - ``SNP_READ_UNIQUE``
+   * - Filter mode
+     - Holders, one-holder rule
+     - Holders, one-holder rule
+     - Holders, one-holder rule
+     - Holders, one-holder rule
+     - Holders at once
+   * - Broadcast mode
+     - Others
+     - Others
+     - Others
+     - Others
+     - Others
+   * - IsShared
+     - 0
+     - As 4.1
+     - As 4.1
+     - As 4.1
+     - 0
+   * - PassDirty
+     - 0
+     - 0
+     - 0
+     - As 4.1
+     - As 4.1
+   * - Filter update
+     - Unchanged
+     - Requester added, unique hint set when there are no holders
+     - Requester added, unique hint set when there are no holders
+     - Requester added, unique hint set when there are no holders
+     - Requester alone, unique hint set
+   * - Memory
+     - Read when no snoop returns data. Dirty data posted.
+     - Read when no snoop returns data. Dirty data posted.
+     - Read when no snoop returns data. Dirty data posted.
+     - Read when no snoop returns data. Dirty data of a second response
+       posted.
+     - Read when no snoop returns data. Dirty data of a second response
+       posted.
+   * - Response
+     - R, the beats asked for
+     - R, the beats asked for
+     - R, the beats asked for
+     - R, the beats asked for
+     - R, the beats asked for
+
+4.3 Dataless coherent requests
+------------------------------
+
+Table 20 gives the behaviour of CleanUnique and MakeUnique. A CleanUnique whose
+requester is no longer marked present is performed as a ReadUnique (race
+rule 2).
+
+.. list-table:: Table 20. CleanUnique and MakeUnique
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * -
+     - CleanUnique
+     - MakeUnique
+   * - Snoop
+     - ``SNP_CLEAN_INVALID``, or ``SNP_READ_UNIQUE`` when performed as
+       ReadUnique
+     - ``SNP_MAKE_INVALID``
+   * - Filter mode
+     - Holders at once
+     - Holders at once
+   * - Broadcast mode
+     - Others
+     - Others
+   * - IsShared
+     - 0
+     - 0
+   * - PassDirty
+     - 0, or as 4.1 when performed as ReadUnique
+     - 0
+   * - Filter update
+     - Requester alone, unique hint set
+     - Requester alone, unique hint set
+   * - Memory
+     - Dirty data from the snoops posted. As ReadUnique when performed as
+       ReadUnique.
+     - None
+   * - Response
+     - One dataless R beat, sent once any dirty data write has been taken.
+       When performed as ReadUnique, four R beats (beats 0 to 3 in order).
+     - One dataless R beat
+
+4.4 Cache maintenance
+---------------------
+
+Table 21 gives the behaviour of the maintenance requests. Their data, when a
+snooped cache returns any, is never forwarded to the requester.
+
+.. list-table:: Table 21. Cache maintenance
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * -
+     - CleanShared
+     - CleanInvalid
+     - MakeInvalid
+   * - Snoop
+     - ``SNP_CLEAN_SHARED``
+     - ``SNP_CLEAN_INVALID``
+     - ``SNP_MAKE_INVALID``
+   * - Filter mode
+     - Holders at once
+     - Holders at once
+     - Holders at once
+   * - Broadcast mode
+     - Others
+     - Others
+     - Others
+   * - IsShared, PassDirty
+     - 0, 0
+     - 0, 0
+     - 0, 0
+   * - Filter update
+     - Unchanged
+     - All presence bits but the requester's cleared, unique hint unchanged
+     - All presence bits but the requester's cleared, unique hint unchanged
+   * - Memory
+     - Dirty data written, B awaited
+     - Dirty data written, B awaited
+     - None
+   * - Response
+     - One dataless R beat after the B of any dirty write
+     - One dataless R beat after the B of any dirty write
+     - One dataless R beat
+
+4.5 Coherent writes
+-------------------
+
+Table 22 gives the behaviour of WriteUnique and WriteLineUnique. W data is
+merged into the line under its strobes, and snoop data under the bytes that W
+data did not write, so the result does not depend on which arrives first.
+
+.. list-table:: Table 22. WriteUnique and WriteLineUnique
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * -
+     - WriteUnique
+     - WriteLineUnique
+   * - Snoop
+     - ``SNP_CLEAN_INVALID``
+     - ``SNP_MAKE_INVALID``
+   * - Filter mode
+     - Holders at once
+     - Holders at once
+   * - Broadcast mode
+     - Others
+     - Others
+   * - Filter update (rule R2)
+     - All presence bits but the requester's cleared, the requester's bit
+       left as it was, unique hint cleared
+     - All presence bits but the requester's cleared, the requester's bit
+       left as it was, unique hint cleared
+   * - Memory
+     - The merged whole line when snoop data arrived, otherwise the W beats
+       with their strobes. B awaited.
+     - The W beats. B awaited.
+   * - Response
+     - B with the memory status
+     - B with the memory status
+
+Rule R2 is stated in the filter update row. An I/O requester has no presence
+bit, so its WriteUnique and WriteLineUnique free the entry.
+
+4.6 Writebacks
+--------------
+
+Table 23 gives the behaviour of the four writebacks. None of them snoops. The
+presence check is race rule 1.
+
+.. list-table:: Table 23. Writebacks
+   :header-rows: 1
+   :widths: 16 24 24 18 18
+
+   * -
+     - WriteBack
+     - WriteClean
+     - WriteEvict
+     - Evict
+   * - Filter update
+     - Requester's bit cleared
+     - Unchanged
+     - Requester's bit cleared
+     - Requester's bit cleared
+   * - Memory, bit set
+     - W beats written, B awaited
+     - W beats written, B awaited
+     - None, the data is dropped
+     - None
+   * - Memory, bit clear
+     - None, the data is dropped
+     - None, the data is dropped
+     - None, the data is dropped
+     - None
+   * - Response
+     - B with the memory status, OKAY when the bit was clear
+     - B with the memory status, OKAY when the bit was clear
+     - B, OKAY
+     - B, OKAY
+
+4.7 Non-snooping requests
+-------------------------
+
+Table 24 gives the behaviour of ReadNoSnoop and WriteNoSnoop. They make no
+filter op and no snoop, and they are ordered at their line like other line
+requests.
+
+.. list-table:: Table 24. Non-snooping requests
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * -
+     - ReadNoSnoop
+     - WriteNoSnoop
+   * - Memory
+     - Line read
+     - W beats written with their strobes, B awaited
+   * - Response
+     - R, the beats asked for, IsShared 0, PassDirty 0
+     - B with the memory status
+
+4.8 Barriers and DVM
+--------------------
+
+Table 25 gives the behaviour of barriers and DVM requests. They use no tracker
+and are not ordered at any line. A cluster acknowledges each of their
+responses like any other.
+
+.. list-table:: Table 25. Barriers and DVM
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Request
+     - Behaviour
+   * - Memory barrier
+     - Each half is answered on its channel once all requests that the port
+       issued before it have sent their responses.
+   * - Synchronization barrier
+     - As a memory barrier, and each half also waits for the memory B of
+       the posted writes outstanding in the block when those requests have
+       responded.
+   * - DVM message
+     - Sent as ``SNP_DVM_MESSAGE`` to the others. One dataless R beat follows
+       once all CRs are in.
+   * - DVM Sync
+     - Sent as ``SNP_DVM_SYNC`` to the others. One dataless R beat follows
+       once all CRs are in. When all targets have sent DVM Complete,
+       ``SNP_DVM_COMPLETE`` is sent to the originator, which answers with a
+       CR.
+   * - DVM Complete
+     - Completes the oldest Sync waiting for this cluster. One dataless R beat
+       follows at once.
+
+The target set of a DVM message or Sync is fixed when it is forwarded. A
+target that leaves the domain later still answers what it was sent. When no
+other cluster is in the domain, the R beat and, for a Sync, the DVM Complete
+snoop follow without waiting.
+
+4.9 Filter victims
+------------------
+
+An allocating lookup that finds its set full replaces an entry and makes a
+filter victim for the replaced line. An entry whose marked clusters are all
+out of the domain counts as free and makes no victim. The victim sends
+``SNP_CLEAN_INVALID`` with AC beat 0 to the in-domain clusters marked in the
+replaced entry, in both modes, and writes any dirty data to memory as a posted
+write. It sends no response. Section 5.6 gives its place in the line queue.
+
+5 Ordering
+==========
+
+5.1 Line serialization
+----------------------
+
+All requests except barriers and DVM are serialized at their 64-byte line. At
+most one request per line is active at a time, and only the active request
+looks up the filter, snoops or accesses memory for the line. Requests to one
+line are served in admission order. A request releases its line as Table 18
+gives.
+
+5.2 Admission order
+-------------------
+
+Requests are admitted in the order of their handshakes at the requester ports,
+across all ports and both channels. The order of requests handshaken in the
+same cycle is free. Two exceptions apply. An I/O request held by rule R6 is
+admitted after younger requests of other ports. A writeback may be admitted
+ahead of an older request that waits for a tracker, within rule R4.
+
+5.3 Same-ID order
+-----------------
+
+Requests with the same port, channel and ID get their responses in request
+order. They are admitted at once and may do their coherence work in any order,
+within rule R3. Responses to requests with different IDs, or on different
+channels, may come in any order.
+
+5.4 Memory order
+----------------
+
+A memory port holds a read or a write of a line while an earlier write to that
+line has not received its B. Together with rule R1, a read of a line always
+returns the data of all writes to that line issued before it, including
+posted writes of dirty data.
+
+5.5 Acknowledge hold
+--------------------
+
+A cluster request keeps its line until its acknowledge. The block therefore
+never snoops a cluster for a line between the cluster's response on it and the
+acknowledge.
+
+5.6 Cases that meet on one line or resource
+-------------------------------------------
+
+Table 26 gives the outcome wherever two operations can meet on one line or one
+resource.
+
+.. list-table:: Table 26. Meeting cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Two requests to one line
+     - The later one does nothing visible until the earlier one releases the
+       line, then sees its effect.
+   * - Filter victim and a request on its line, the line's active request
+       already started
+     - The victim is placed directly behind the active request and is served
+       before the requests still queued on the line. A request has started
+       once it has made a filter op that did not retry, or issued a snoop or
+       memory access. ReadNoSnoop and WriteNoSnoop start when they become
+       active.
+   * - Filter victim and a request on its line, not yet started
+     - The victim is placed ahead of it, and the request waits behind the
+       victim. The request then finds no entry and allocates again.
+   * - Writeback and a snoop to the same line
+     - Race rule 1
+   * - CleanUnique whose copy was invalidated while it waited
+     - Race rule 2
+   * - Posted write and a later read of the line
+     - The read waits at the memory port for the write's B and returns the
+       written data.
+   * - Two writes to one line at the memory port
+     - Issued in order, the second after the B of the first
+   * - Barrier and earlier requests of the port
+     - Each half is answered after all earlier requests have sent their
+       responses. A synchronization barrier also waits for the B of all
+       posted writes outstanding then.
+   * - Barrier and requests of other ports
+     - Free. A barrier orders only the requests of its port.
+   * - DVM Sync and a cluster that drains
+     - The cluster stays in the domain until it has answered what it was
+       sent, and its Drained bit stays 0 while a Sync waits for its DVM
+       Complete. A Sync it issued itself keeps it in the domain (rule R5).
+   * - Same-ID requests to different lines
+     - Responses in request order. Snoops and memory accesses may come in
+       any order, but none starts before its ID predecessor has started.
+   * - Requests with different IDs
+     - Free
+   * - DVM messages and line requests
+     - Free
+   * - Mode change with traffic in flight
+     - A filter op that reads its row after the APB write completes uses the
+       new mode. Ops already looked up keep their targets. No flush is
+       needed, because the filter is kept the same way in both modes.
+   * - Coherence enable cleared with traffic in flight
+     - Requests already admitted complete normally. Section 10.3 gives the
+       drain.
+   * - Filter clear and the first request
+     - No request is accepted during the clear. The first request finds an
+       empty filter and reads memory.
+   * - Two read responses on one port
+     - Never interleaved. Their order is free unless they share an ID.
+   * - Snoop responses from several clusters for one request
+     - Collated in any order. Only the first data-carrying response is
+       forwarded.
+
+6 Progress
+==========
+
+6.1 Admission rules
+-------------------
+
+**Rule R3.** A request may not start (filter op, snoop or memory access), nor
+count as started, before its same-ID predecessor has started. Without it, a
+younger same-ID request can start, hold its line while it waits for the older
+one's response, and have a filter victim placed behind it. With the normal
+trackers full and the victim-only trackers held that way, the older request
+finds no tracker for its victim and nothing frees.
+
+**Rule R4.** While an older non-writeback request waits at ingress for a
+tracker, younger writebacks (WriteBack, WriteClean, WriteEvict, Evict) are
+admitted only while fewer than ``WRITEBACK_LIMIT`` writebacks hold trackers.
+Writebacks may take trackers down to the victim-only reserve and other
+requests only down to ``NUM_RESERVED``, so without this rule a steady
+writeback stream would keep all other requests out.
+
+**Rule R6.** An I/O port may hold at most ``IO_LINE_LIMIT`` trackers per
+line. A request over the limit waits in its port's input buffer, blocking that
+channel of the port, until a tracker of that port frees. Without it, I/O
+requests could fill all normal trackers on one hot line.
+
+6.2 Bound
+---------
+
+A request waits for a tracker, then for the requests ahead of it on its line,
+and is then served. At most ``Q`` requests hold trackers on one line, where
+
+``Q = NUM_CLUSTERS + NUM_IO_PORTS x IO_LINE_LIMIT``
+
+by requester rule 2 and rule R6. A request admitted at once therefore waits
+for at most ``Q - 1`` requests ahead of it. An I/O request held by rule R6
+first waits for the older of its port's requests on the line, which is at
+most ``Q - 1`` requests deep, and is then admitted behind at most ``Q - 1``
+others, because requests of other ports may join the line while it is held.
+
+The time from a request handshake to the handshake of its response (the last
+R beat or the B) is bounded by
+
+``T = t_I + Q x S`` for a request admitted at once, and
+
+``T = t_I + (2Q - 1) x S`` for an I/O request held by rule R6,
+
+where ``t_I`` is the wait for admission and ``S`` is the longest time one
+request holds its line. With ``K`` lines in use, ``L_S`` the snoop answer
+latency, ``L_M`` the memory latency, ``O`` the outstanding requests of one
+port and ``L_A`` the acknowledge delay,
+
+``S = t_L + max(2 x t_S, L_M) + t_M + 4 x O + L_A``
+
+where ``t_L = 3 + 2 x (K - 1)`` is the filter op with the bank queue,
+``t_S = (K - 1) + 2 + L_S`` is one snoop round with the AC queue,
+``t_M = (K - 1) + 6 + L_M`` is one memory access with the port queue, and
+``4 x O`` is the R beats of the port's responses. The term
+``max(2 x t_S, L_M)`` covers two snoop rounds under the one-holder rule, or
+the wait for the B of an earlier write of the line, which overlaps the snoops.
+Victims on the line add one ``S`` each, and a same-ID predecessor adds its
+remaining time.
+
+6.3 Hammer test
+---------------
+
+The hammer test has all seven ports issue random requests of the transaction
+set, other than barriers and DVM, to eight lines in filter mode. Memory
+returns the last R beat within 32 cycles of AR and the B within 32 cycles of
+the last W beat. Clusters return the CR and all CD beats within 32 cycles of
+AC and acknowledge within 4 cycles. R, B and AC are always ready. Each I/O
+port keeps at most 8 requests outstanding, and the outstanding requests of a
+port all have distinct IDs. At most 4 x 8 + 3 x 8 = 56 requests are then
+outstanding, which is ``NUM_TRACKERS - NUM_RESERVED``, so no request waits for
+a tracker and ``t_I`` is only the admission queue of at most 28 older
+requests plus the pipeline.
+
+Table 27 gives the terms of the bound for the hammer test.
+
+.. list-table:: Table 27. Bound terms in the hammer test
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Term
+     - Value (cycles)
+     - Basis
+   * - ``Q``
+     - 10
+     - 4 clusters + 3 I/O ports x 2
+   * - ``t_I``
+     - 30
+     - 28 older requests + 2 pipeline cycles
+   * - ``t_L``
+     - 17
+     - ``K = 8``
+   * - ``t_S``
+     - 41
+     - ``L_S = 32``
+   * - ``max(2 x t_S, L_M)``
+     - 82
+     - Two snoop rounds
+   * - ``t_M``
+     - 45
+     - ``L_M = 32``
+   * - ``4 x O``
+     - 32
+     - ``O = 8``
+   * - ``L_A``
+     - 4
+     -
+   * - ``S``
+     - 180
+     -
+
+Table 28 compares the bound with the 2,000-cycle requirement.
+
+.. list-table:: Table 28. Bound against the requirement
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Request
+     - Formula
+     - Bound (cycles)
+     - Requirement (cycles)
+   * - Admitted at once
+     - ``t_I + Q x S``
+     - 1,830
+     - 2,000
+   * - I/O request held by rule R6
+     - ``t_I + (2Q - 1) x S``
+     - 3,450
+     - 2,000
+
+The bound meets the requirement for all requests that are not held by rule
+R6. For a held I/O request it does not, because each term is taken at its
+worst for each request ahead. The hammer test measures the maximum over all
+requests and checks it against 2,000 cycles.
+
+7 Race rules
+============
+
+**Race rule 1 (writeback meets a snoop).** A cluster that has issued a
+WriteBack, WriteClean, WriteEvict or Evict keeps the line until that request's
+B and answers snoops to it as if the request had not been issued. When the
+block serves the request it checks the requester's presence bit. A clear bit
+means an earlier invalidating snoop already took the line, so the request is
+stale: its W data is dropped, memory is not written and the B is OKAY. A set
+bit means the data is current, because another cluster can write the line only
+after invalidating this one. WriteEvict data is never written to memory,
+because a UniqueClean line is already current there.
+
+**Race rule 2 (CleanUnique that lost its copy).** A clear presence bit at the
+lookup of a CleanUnique means an invalidating snoop removed the requester's
+copy while the request waited. The block then performs it as a ReadUnique.
+It snoops the other holders with ``SNP_READ_UNIQUE`` and returns the whole
+line (four R beats, beats 0 to 3) with IsShared 0 and PassDirty set when
+dirty data was passed. A CleanUnique whose requester is still marked
+completes with one dataless beat after the other holders are invalidated and
+any dirty data from them has been taken by the memory port. A set bit always
+means the copy is still there, because of requester rule 4.
+
+8 Errors
+========
+
+Each accepted request gets exactly one response, error or not. A request
+that fails a check below gets SLVERR with no other effect, in its same-ID
+order. On AR it gets one R beat with RLAST set, and on AW it gets one B after
+its W beats have been taken and dropped. Table 29 gives the action for each
+error and the kind it logs. When a request fails more than one check, the
+first listed is logged.
+
+.. list-table:: Table 29. Errors
+   :header-rows: 1
+   :widths: 42 34 24
+
+   * - Case
+     - Action
+     - Logged kind
+   * - Unknown opcode, or an opcode on the wrong channel
+     - SLVERR, no state change
+     - ``ERR_UNKNOWN_OPCODE`` (1)
+   * - Opcode not allowed on the port (Table 9)
+     - SLVERR, no state change
+     - ``ERR_OPCODE_PORT`` (2)
+   * - Domain not allowed for the opcode (Table 11)
+     - SLVERR, no state change
+     - ``ERR_DOMAIN`` (3)
+   * - Burst not INCR
+     - SLVERR, no state change
+     - ``ERR_BURST`` (4)
+   * - Size not 16 bytes
+     - SLVERR, no state change
+     - ``ERR_SIZE`` (5)
+   * - Burst crossing a line
+     - SLVERR, no state change
+     - ``ERR_LINE_CROSS`` (6)
+   * - New coherent, maintenance or DVM message or Sync request from a
+       cluster whose enable is clear
+     - SLVERR, no state change
+     - ``ERR_CLUSTER_DISABLED`` (8)
+   * - Second barrier outstanding on a channel, or second DVM Sync
+     - SLVERR, no state change
+     - ``ERR_SECOND_OUTSTANDING`` (7)
+   * - Memory read error
+     - SLVERR on R, filter update kept
+     - ``ERR_MEM_READ`` (9)
+   * - Memory write error on a requester write or a cleaning request
+     - SLVERR on B or R
+     - ``ERR_MEM_WRITE`` (10)
+   * - Memory write error on a posted write
+     - Logged only
+     - ``ERR_POSTED_WRITE`` (11)
+   * - Snoop response with Error set
+     - SLVERR to the requester, logged only for a victim
+     - ``ERR_SNOOP_RESPONSE`` (12)
+   * - CR with no snoop outstanding
+     - Dropped
+     - ``ERR_UNEXPECTED_CR`` (13)
+   * - CD with no data expected
+     - Dropped
+     - ``ERR_UNEXPECTED_CD`` (14)
+   * - RACK or WACK with no response to acknowledge, or DVM Complete with no
+       Sync waiting
+     - Acknowledge dropped. The DVM Complete gets SLVERR on R.
+     - ``ERR_UNEXPECTED_ACK`` (15)
+
+An error passed on R is carried on at least the last beat, and earlier beats
+may carry it too. The writebacks, non-snooping requests, barriers and DVM
+Complete of a cluster whose enable is clear are served normally.
+
+The error log keeps the first error after it was last cleared. It records the
+kind, the port, the opcode and the address of the request concerned and sets
+the valid bit. Memory errors record the line address of the access and leave
+port and opcode undefined. Snoop response, CR, CD and acknowledge errors
+record the cluster as the port and leave the rest undefined. A further error
+while the log is valid sets the overflow bit and is only counted. When
+several errors occur in one cycle, one of them is logged and the overflow bit
+is set. The count
+goes up by one for each error, including several in one cycle, and saturates.
+An error also sets the interrupt status bit. Section 10 gives the registers.
+
+9 Reset
+=======
+
+The block has one clock domain and one reset. ``i_rst_n`` is synchronous and
+active low, and the block is in reset at each clock edge that samples it low.
+Reset returns all control registers, trackers, queues and FIFOs to idle and
+the registers of Table 30 to their reset values. Outstanding transactions are
+lost, so requesters and memory must be reset with the block. No RAM content is
+relied on.
+
+After reset the block clears the filter, writing one row per bank per cycle
+for ``SF_SETS / 2`` cycles (1,024 at full size, 128 at layout size). While
+reset is asserted and until the clear ends:
+
+* the READY signals of the requester ports (AR, AW, W, CR, CD) are low, and
+  RACK and WACK are ignored,
+* no VALID is asserted on R, B, AC or any memory port channel, and the memory
+  R and B READY are low,
+* ``o_apb_pready`` is low while reset is asserted, and the APB port works
+  during the clear.
+
+The requester READY signals rise no more than ``SF_SETS / 2 + 4`` cycles after
+the first edge that samples ``i_rst_n`` high. A request that is valid in the
+first cycle after the clear is accepted at that cycle's edge. A reset in
+mid-traffic behaves the same way.
+
+10 Registers
+============
+
+10.1 Register map
+-----------------
+
+The APB slave has no wait states. An access to an offset not in Table 30, or a
+write to a read-only register, gets PSLVERR with PRDATA 0, and the write has no
+effect. Reserved bits read 0 and ignore writes. Table 30 gives the map.
+
+.. list-table:: Table 30. Register map
+   :header-rows: 1
+   :widths: 12 22 12 54
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - Block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - Configuration parameters
+   * - 0x008
+     - MODE
+     - RW
+     - Filter or broadcast mode
+   * - 0x00C
+     - CLUSTER_EN
+     - RW
+     - Coherence enable per cluster
+   * - 0x010
+     - DRAINED
+     - RO
+     - Drained status per cluster
+   * - 0x020
+     - ERROR_INFO
+     - RW1C
+     - First error and log status
+   * - 0x024
+     - ERROR_ADDR_LO
+     - RO
+     - Address bits 31:0 of the first error
+   * - 0x028
+     - ERROR_ADDR_HI
+     - RO
+     - Address bits 39:32 of the first error
+   * - 0x02C
+     - ERROR_COUNT
+     - RO
+     - Errors since the log was cleared
+   * - 0x030
+     - IRQ_ENABLE
+     - RW
+     - Interrupt enable
+   * - 0x034
+     - IRQ_STATUS
+     - RW1C
+     - Interrupt status
+
+10.2 Fields
+-----------
+
+Table 31 gives the register fields.
+
+.. list-table:: Table 31. Register fields
+   :header-rows: 1
+   :widths: 18 12 18 16 36
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ID
+     - 31:0
+     - id
+     - 0x5341_0100
+     - Fixed value
+   * - CONFIG
+     - 3:0
+     - clusters
+     - ``NUM_CLUSTERS``
+     - Cluster ports
+   * - CONFIG
+     - 7:4
+     - io_ports
+     - ``NUM_IO_PORTS``
+     - I/O ports
+   * - CONFIG
+     - 15:8
+     - trackers
+     - ``NUM_TRACKERS``
+     - Trackers
+   * - CONFIG
+     - 20:16
+     - sets_log2
+     - log2(``SF_SETS``)
+     - Filter sets as a power of two
+   * - CONFIG
+     - 28:24
+     - ways
+     - ``SF_WAYS``
+     - Filter ways
+   * - MODE
+     - 0
+     - broadcast
+     - 0
+     - 1 selects broadcast mode, 0 filter mode
+   * - CLUSTER_EN
+     - ``NUM_CLUSTERS``-1:0
+     - enable
+     - all ones
+     - Coherence enable, bit c for cluster Cc
+   * - DRAINED
+     - ``NUM_CLUSTERS``-1:0
+     - drained
+     - 0
+     - Bit c is 1 when cluster Cc has drained (section 10.3)
+   * - ERROR_INFO
+     - 0
+     - valid
+     - 0
+     - An error is logged. Writing 1 clears the whole log, count included.
+   * - ERROR_INFO
+     - 1
+     - overflow
+     - 0
+     - A further error came while valid was set
+   * - ERROR_INFO
+     - 7:4
+     - kind
+     - 0
+     - Error kind (Table 29)
+   * - ERROR_INFO
+     - 10:8
+     - port
+     - 0
+     - Port number (section 2)
+   * - ERROR_INFO
+     - 20:16
+     - opcode
+     - 0
+     - Request opcode (Table 9)
+   * - ERROR_ADDR_LO
+     - 31:0
+     - addr_lo
+     - 0
+     - Address bits 31:0
+   * - ERROR_ADDR_HI
+     - 7:0
+     - addr_hi
+     - 0
+     - Address bits 39:32
+   * - ERROR_COUNT
+     - 31:0
+     - count
+     - 0
+     - Errors since the log was cleared, saturating
+   * - IRQ_ENABLE
+     - 0
+     - error
+     - 0
+     - Error interrupt enable
+   * - IRQ_STATUS
+     - 0
+     - error
+     - 0
+     - An error was logged. Write 1 to clear.
+
+``CONFIG`` reads 0x100B_4034 at full size and 0x1008_1034 at layout size. An
+error in the same cycle as a clear of the log is logged as the first error
+after the clear. ``o_interrupt`` is the AND of IRQ_STATUS bit 0 and
+IRQ_ENABLE bit 0, registered, so it follows them one cycle later. A write to
+MODE or CLUSTER_EN takes effect in the cycle after its access phase.
+
+10.3 Modes and drain
+--------------------
+
+In filter mode (the reset value) a request snoops the holders. In broadcast
+mode a coherent request snoops the others and reads memory only after all
+its snoop responses are in. The filter is read and updated the same way in
+both modes, so the mode can be changed at any time.
+
+A cluster is *in the domain* while its enable is set and during phase one of a
+drain. Clearing a cluster's enable starts the drain:
+
+1. Software first cleans and invalidates the cluster's cache.
+2. Software clears the cluster's bit in CLUSTER_EN. Phase one starts. The
+   cluster's new coherent, maintenance, DVM message and DVM Sync requests get
+   SLVERR. Its writebacks, non-snooping requests, barriers and DVM Complete are
+   still served, so a late flush is not lost. The cluster is still snooped and
+   still receives DVM snoops.
+3. Phase one ends when the cluster's input buffers are empty, no tracker holds
+   its request, no Sync waits for its DVM Complete, and (rule R5) no barrier,
+   DVM message or Sync that it issued is outstanding, up to its CR to the DVM
+   Complete sent for its Sync. The cluster then leaves the domain. It gets
+   no new snoops or DVM snoops, and its presence bits count as clear for
+   targets, granted states and victim choice.
+4. DRAINED reads 1 once the cluster is out of the domain, no snoop or DVM
+   snoop to it is queued or in flight, and no Sync waits for its DVM Complete.
+   The cluster may then be powered down.
+
+CR, CD, acknowledges and DVM Complete from a draining or disabled cluster are
+always accepted. Setting the enable again ends the drain at once, and DRAINED
+returns to 0. Presence bits left in the filter are harmless, because a
+snooped cluster that holds nothing answers without data.
+
+11 Performance targets
+======================
+
+Latency is counted in clock edges. Edge 0 is the edge at which the request
+handshake completes at the requester port, and the latency is the number of
+the first edge at which the output VALID is sampled high. The latency figures
+are taken with the block otherwise idle, in filter mode, with memory and
+snoops answering within 32 cycles. A miss is a ReadShared to a line that no
+cluster holds. A hit is a ReadShared to a line that another cluster holds
+unique. The forwarding figure starts at the CD handshake of the first beat of
+the forwarded response. It is taken for that hit and for ReadOnce requests
+starting at each of the four beats.
+
+Bandwidth is the number of R beats taken on both memory ports divided by twice
+the cycles of a window of at least 10,000 cycles, started after the first R
+beat. All ports stream whole-line reads to distinct lines spread over both
+memory ports, once with cold caches and once with warm caches in which each
+fill evicts a line, and once with a single read ID per port. Memory answers
+within 32 cycles, and R is always ready. The same test run with 120-cycle
+memory and in broadcast mode is reported beside the target, with no target for
+itself.
+
+Table 32 gives the targets. No figure has been measured yet.
+
+.. list-table:: Table 32. Targets
+   :header-rows: 1
+   :widths: 34 16 20 14 16
+
+   * - Figure
+     - Target
+     - Test
+     - Measured by
+     - Condition
+   * - Filter miss, request to ARVALID
+     - 6 edges at most
+     - ``latency``
+     - ``make test``
+     - Filter mode
+   * - Filter hit, request to ACVALID
+     - 5 edges at most
+     - ``latency``
+     - ``make test``
+     - Filter mode
+   * - First CD beat to RVALID
+     - 3 edges at most
+     - ``latency``
+     - ``make test``
+     - All four AC beats
+   * - Read bandwidth of both memory ports
+     - 90% at least
+     - ``bandwidth``
+     - ``make test``
+     - 32-cycle memory
+   * - Request completion in the hammer test
+     - 2,000 cycles at most
+     - ``hammer``
+     - ``make test``
+     - Section 6.3
