@@ -1,0 +1,662 @@
+// ============================================================================
+// sal_ingress.sv : requester buffers, request checks and admission
+// ============================================================================
+
+module sal_ingress
+  import sal_pkg::*;
+#(
+    parameter int NUM_CLUSTERS        = 4,
+    parameter int NUM_PORTS           = 7,
+    parameter int NUM_TRACKERS        = 64,
+    parameter int NUM_RESERVED        = 8,
+    parameter int NUM_VICTIM_RESERVED = 2,
+    parameter int WRITEBACK_LIMIT     = 6
+) (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_enable,
+    input logic [NUM_CLUSTERS-1:0] i_coherence_enable,
+
+    // Requester address and data channels
+    input  logic    [NUM_PORTS-1:0] i_ar_valid,
+    output logic    [NUM_PORTS-1:0] o_ar_ready,
+    input  sal_ar_t [NUM_PORTS-1:0] i_ar,
+    input  logic    [NUM_PORTS-1:0] i_aw_valid,
+    output logic    [NUM_PORTS-1:0] o_aw_ready,
+    input  sal_aw_t [NUM_PORTS-1:0] i_aw,
+    input  logic    [NUM_PORTS-1:0] i_w_valid,
+    output logic    [NUM_PORTS-1:0] o_w_ready,
+    input  sal_w_t  [NUM_PORTS-1:0] i_w,
+
+    // Admission into the tracker table
+    output logic                             o_admit_valid,
+    input  logic                             i_admit_ready,
+    input  logic                             i_admit_line_full,
+    output sal_request_t                     o_admit,
+    input  logic         [TRACKER_WIDTH-1:0] i_admit_tracker,
+    input  logic         [  TRACKER_WIDTH:0] i_free_count,
+    input  logic         [  TRACKER_WIDTH:0] i_writeback_count,
+    input  logic         [    NUM_PORTS-1:0] i_port_release,
+
+    // Barrier and DVM requests
+    output logic             o_mbd_valid,
+    input  logic             i_mbd_ready,
+    output sal_mbd_request_t o_mbd_request,
+
+    // W beats into the line buffer
+    output logic              [NUM_PORTS-1:0] o_w_write_valid,
+    input  logic              [NUM_PORTS-1:0] i_w_write_ready,
+    output sal_buffer_write_t [NUM_PORTS-1:0] o_w_write,
+
+    output logic       [NUM_PORTS-1:0] o_port_idle,
+    output logic                       o_error_valid,
+    output sal_error_t                 o_error
+);
+
+  // Channel c is AR (even) or AW (odd) of port c/2. Each channel owns two
+  // age slots, one per skid buffer entry.
+  localparam int NUM_CHANNELS = 2 * NUM_PORTS;
+  localparam int NUM_SLOTS = 2 * NUM_CHANNELS;
+  localparam int CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
+  localparam int W_JOB_DEPTH = 4;
+  localparam int LEN_WIDTH = 8;
+
+  typedef struct packed {
+    logic [TRACKER_WIDTH-1:0] tracker;
+    logic [BEAT_WIDTH-1:0]    first_beat;
+    logic [LEN_WIDTH-1:0]     len;
+    logic                     drain;
+  } w_job_t;
+
+  // ==========================================================================
+  // Opcode classes and request checks
+  // ==========================================================================
+
+  function automatic logic is_cluster_only_op(sal_opcode_e opcode);
+    return opcode inside {OP_READ_CLEAN, OP_READ_NOT_SHARED_DIRTY, OP_READ_SHARED,
+                          OP_READ_UNIQUE, OP_CLEAN_UNIQUE, OP_MAKE_UNIQUE, OP_WRITE_BACK,
+                          OP_WRITE_CLEAN, OP_WRITE_EVICT, OP_EVICT, OP_DVM_MESSAGE, OP_DVM_SYNC,
+                          OP_DVM_COMPLETE};
+  endfunction
+
+  function automatic logic is_maintenance_op(sal_opcode_e opcode);
+    return opcode inside {OP_CLEAN_SHARED, OP_CLEAN_INVALID, OP_MAKE_INVALID};
+  endfunction
+
+  // Requests refused from a cluster whose coherence enable is clear
+  function automatic logic needs_enable(sal_opcode_e opcode);
+    return opcode inside {[OP_READ_ONCE : OP_MAKE_INVALID], OP_WRITE_UNIQUE,
+                          OP_WRITE_LINE_UNIQUE, OP_DVM_MESSAGE, OP_DVM_SYNC};
+  endfunction
+
+  // Every AW carries len + 1 W beats except Evict and the barriers
+  function automatic logic carries_w_beats(sal_opcode_e opcode);
+    return !(opcode inside {OP_EVICT, OP_BARRIER_MEMORY, OP_BARRIER_SYNC});
+  endfunction
+
+  function automatic sal_error_kind_e check_request(
+      input sal_opcode_e opcode, input sal_domain_e domain, input logic [BEAT_WIDTH-1:0] first_beat,
+      input logic [LEN_WIDTH-1:0] len, input logic [2:0] size, input logic [1:0] burst,
+      input logic is_write, input logic from_cluster, input logic cluster_enabled);
+    sal_error_kind_e               kind;
+    logic                          known;
+    logic                          domain_ok;
+    logic            [LEN_WIDTH:0] end_beat;
+
+    known    = is_write ? is_write_channel_op(opcode) : is_read_channel_op(opcode);
+    end_beat = (LEN_WIDTH + 1)'(first_beat) + (LEN_WIDTH + 1)'(len);
+
+    if (is_non_snooping_op(opcode)) begin
+      domain_ok = domain inside {DOMAIN_NON_SHAREABLE, DOMAIN_SYSTEM};
+    end else if (is_maintenance_op(opcode)) begin
+      domain_ok = domain != DOMAIN_NON_SHAREABLE;
+    end else if (is_mbd_op(opcode)) begin
+      domain_ok = 1'b1;
+    end else begin
+      domain_ok = domain inside {DOMAIN_INNER, DOMAIN_OUTER};
+    end
+
+    if (!known) begin
+      kind = ERR_UNKNOWN_OPCODE;
+    end else if (!from_cluster && is_cluster_only_op(opcode)) begin
+      kind = ERR_OPCODE_PORT;
+    end else if (!domain_ok) begin
+      kind = ERR_DOMAIN;
+    end else if (!is_mbd_op(opcode) && burst != BURST_INCR) begin
+      kind = ERR_BURST;
+    end else if (!is_mbd_op(opcode) && size != SIZE_16B) begin
+      kind = ERR_SIZE;
+    end else if (!is_mbd_op(opcode) && end_beat >= (LEN_WIDTH + 1)'(BEATS_PER_LINE)) begin
+      kind = ERR_LINE_CROSS;
+    end else if (from_cluster && !cluster_enabled && needs_enable(opcode)) begin
+      kind = ERR_CLUSTER_DISABLED;
+    end else begin
+      kind = ERR_NONE;
+    end
+    return kind;
+  endfunction
+
+  // ==========================================================================
+  // Per-port buffers
+  // ==========================================================================
+
+  logic           [NUM_CHANNELS-1:0]                            channel_in_valid;
+  logic           [NUM_CHANNELS-1:0]                            channel_in_ready;
+  sal_addr_chan_t [NUM_CHANNELS-1:0]                            channel_in;
+  logic           [NUM_CHANNELS-1:0]                            head_valid;
+  sal_addr_chan_t [NUM_CHANNELS-1:0]                            head;
+  logic           [NUM_CHANNELS-1:0]                            push;
+  logic           [NUM_CHANNELS-1:0]                            pop;
+
+  logic           [   NUM_PORTS-1:0]                            w_head_valid;
+  sal_w_t         [   NUM_PORTS-1:0]                            w_head;
+  logic           [   NUM_PORTS-1:0]                            w_skid_ready;
+  logic           [   NUM_PORTS-1:0]                            w_pop;
+  logic           [   NUM_PORTS-1:0]                            w_job_push;
+  logic           [   NUM_PORTS-1:0]                            w_job_room;
+  logic           [   NUM_PORTS-1:0]                            w_job_valid;
+  logic           [   NUM_PORTS-1:0][$clog2(W_JOB_DEPTH+1)-1:0] w_job_count;
+  w_job_t         [   NUM_PORTS-1:0]                            w_job;
+  w_job_t                                                       w_job_new;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assign channel_in_valid[2*port]   = i_ar_valid[port] && i_enable;
+    assign channel_in_valid[2*port+1] = i_aw_valid[port] && i_enable;
+    assign channel_in[2*port]         = i_ar[port];
+    assign channel_in[2*port+1]       = i_aw[port];
+    assign o_ar_ready[port]           = channel_in_ready[2*port] && i_enable;
+    assign o_aw_ready[port]           = channel_in_ready[2*port+1] && i_enable;
+    assign o_w_ready[port]            = w_skid_ready[port] && i_enable;
+
+    sal_skid_buffer #(
+        .T(sal_addr_chan_t)
+    ) u_ar_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(channel_in_valid[2*port]),
+        .o_ready(channel_in_ready[2*port]),
+        .i_data (channel_in[2*port]),
+        .o_valid(head_valid[2*port]),
+        .i_ready(pop[2*port]),
+        .o_data (head[2*port])
+    );
+
+    sal_skid_buffer #(
+        .T(sal_addr_chan_t)
+    ) u_aw_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(channel_in_valid[2*port+1]),
+        .o_ready(channel_in_ready[2*port+1]),
+        .i_data (channel_in[2*port+1]),
+        .o_valid(head_valid[2*port+1]),
+        .i_ready(pop[2*port+1]),
+        .o_data (head[2*port+1])
+    );
+
+    sal_skid_buffer #(
+        .T(sal_w_t)
+    ) u_w_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_w_valid[port] && i_enable),
+        .o_ready(w_skid_ready[port]),
+        .i_data (i_w[port]),
+        .o_valid(w_head_valid[port]),
+        .i_ready(w_pop[port]),
+        .o_data (w_head[port])
+    );
+
+    // Accepted writes in AW order, waiting for their W beats
+    sal_fifo #(
+        .T    (w_job_t),
+        .DEPTH(W_JOB_DEPTH)
+    ) u_w_jobs (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(w_job_push[port]),
+        .o_ready(w_job_room[port]),
+        .i_data (w_job_new),
+        .o_valid(w_job_valid[port]),
+        .i_ready(w_pop[port] && o_w_write[port].last),
+        .o_data (w_job[port]),
+        .o_count(w_job_count[port])
+    );
+  end
+
+  assign push = channel_in_valid & channel_in_ready;
+
+  // ==========================================================================
+  // Decode and eligibility per channel
+  // ==========================================================================
+
+  logic                                 admit_valid_r;
+  sal_request_t                         admit_r;
+  logic             [CHANNEL_WIDTH-1:0] admit_channel_r;
+  logic             [    LEN_WIDTH-1:0] admit_len_r;
+  logic                                 admit_w_beats_r;
+  logic                                 mbd_valid_r;
+  sal_mbd_request_t                     mbd_r;
+  logic             [ NUM_CHANNELS-1:0] line_full_mask_r;
+
+  sal_request_t     [ NUM_CHANNELS-1:0] decoded;
+  logic             [ NUM_CHANNELS-1:0] class_mbd;
+  logic             [ NUM_CHANNELS-1:0] class_writeback;
+  logic             [ NUM_CHANNELS-1:0] class_ordinary;
+  logic             [ NUM_CHANNELS-1:0] barrier_clear;
+  logic             [ NUM_CHANNELS-1:0] eligible;
+  logic             [ NUM_CHANNELS-1:0] waiting;
+  logic             [    NUM_PORTS-1:0] port_in_admit;
+
+  logic                                 presented_writeback;
+  logic                                 ordinary_fits;
+  logic                                 writeback_fits;
+  logic                                 writeback_limited;
+
+  // Thresholds count the admission now on offer as already taken
+  assign presented_writeback = admit_valid_r && admit_r.error == ERR_NONE && is_writeback_op(
+      admit_r.opcode
+  );
+  assign ordinary_fits = int'(i_free_count) > NUM_RESERVED + int'(admit_valid_r);
+  assign writeback_fits = int'(i_free_count) > NUM_VICTIM_RESERVED + int'(admit_valid_r);
+  assign writeback_limited = int'(i_writeback_count) + int'(presented_writeback) >= WRITEBACK_LIMIT;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_in_admit[port] = admit_valid_r && admit_r.port == PORT_WIDTH'(port);
+    end
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_decode
+    localparam int PORT = channel / 2;
+    localparam bit IS_WRITE = channel % 2 == 1;
+    localparam bit CLUSTER = PORT < NUM_CLUSTERS;
+
+    logic                             cluster_enabled;
+    sal_error_kind_e                  kind;
+    logic            [BEAT_WIDTH-1:0] first_beat;
+    logic            [BEAT_WIDTH-1:0] last_beat;
+    logic                             in_admit;
+    logic                             base_ok;
+    logic                             class_ok;
+
+    if (CLUSTER) begin : g_cluster
+      assign cluster_enabled = i_coherence_enable[PORT];
+    end else begin : g_io
+      assign cluster_enabled = 1'b0;
+    end
+
+    assign kind = check_request(
+        head[channel].opcode,
+        head[channel].domain,
+        head[channel].addr[LINE_OFFSET_WIDTH-1-:BEAT_WIDTH],
+        head[channel].len,
+        head[channel].size,
+        head[channel].burst,
+        IS_WRITE,
+        CLUSTER,
+        cluster_enabled
+    );
+
+    // A refused request is answered over at most one line of beats
+    always_comb begin
+      if (kind == ERR_NONE) begin
+        first_beat = head[channel].addr[LINE_OFFSET_WIDTH-1-:BEAT_WIDTH];
+        last_beat  = first_beat + head[channel].len[BEAT_WIDTH-1:0];
+      end else begin
+        first_beat = '0;
+        last_beat  = head[channel].len >= LEN_WIDTH'(BEATS_PER_LINE) ? BEAT_WIDTH'(BEATS_PER_LINE - 1)
+            : head[channel].len[BEAT_WIDTH-1:0];
+      end
+    end
+
+    assign decoded[channel].port = PORT_WIDTH'(PORT);
+    assign decoded[channel].is_write = IS_WRITE;
+    assign decoded[channel].id = head[channel].id;
+    assign decoded[channel].opcode = head[channel].opcode;
+    assign decoded[channel].domain = head[channel].domain;
+    assign decoded[channel].addr = head[channel].addr;
+    assign decoded[channel].first_beat = first_beat;
+    assign decoded[channel].last_beat = last_beat;
+    assign decoded[channel].error = kind;
+
+    assign class_mbd[channel] = kind == ERR_NONE && is_mbd_op(head[channel].opcode);
+    assign class_writeback[channel] = kind == ERR_NONE && is_writeback_op(head[channel].opcode);
+    assign class_ordinary[channel] = !class_mbd[channel] && !class_writeback[channel];
+
+    // A barrier leaves only once every older request of its port has a
+    // tracker, so the snapshot in sal_mbd sees them. Requests still on the
+    // other channel are treated as older unless they are themselves for sal_mbd.
+    assign barrier_clear[channel] = !port_in_admit[PORT] &&
+        (!head_valid[channel^1] || class_mbd[channel^1]);
+
+    assign in_admit = admit_valid_r && admit_channel_r == CHANNEL_WIDTH'(channel);
+    assign base_ok = head_valid[channel] && !line_full_mask_r[channel] && !in_admit &&
+        (!IS_WRITE || w_job_room[PORT]);
+
+    always_comb begin
+      if (class_mbd[channel]) begin
+        class_ok = !mbd_valid_r &&
+            (!(head[channel].opcode inside {OP_BARRIER_MEMORY, OP_BARRIER_SYNC}) ||
+             barrier_clear[channel]);
+      end else if (class_writeback[channel]) begin
+        class_ok = writeback_fits;
+      end else begin
+        class_ok = ordinary_fits;
+      end
+    end
+
+    assign eligible[channel] = base_ok && class_ok;
+    assign waiting[channel]  = base_ok && class_ordinary[channel] && !ordinary_fits;
+  end
+
+  // ==========================================================================
+  // Age order
+  // ==========================================================================
+
+  logic [NUM_CHANNELS-1:0] push_entry_r;
+  logic [NUM_CHANNELS-1:0] pop_entry_r;
+  logic [   NUM_SLOTS-1:0] slot_allocate;
+  logic [   NUM_SLOTS-1:0] slot_request;
+  logic [   NUM_SLOTS-1:0] slot_oldest;
+  logic [NUM_CHANNELS-1:0] candidate;
+  logic [NUM_CHANNELS-1:0] winner;
+  logic                    winner_valid;
+  logic                    winner_to_mbd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_entry_r <= '0;
+      pop_entry_r  <= '0;
+    end else begin
+      push_entry_r <= push_entry_r ^ push;
+      pop_entry_r  <= pop_entry_r ^ pop;
+    end
+  end
+
+  // R4: while the limit holds, an ordinary request waiting for a tracker
+  // takes part in the age order and, if it is the oldest, nothing is chosen.
+  // Younger writebacks then wait behind it.
+  assign candidate = eligible | (writeback_limited ? waiting : '0);
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      slot_allocate[2*channel]   = push[channel] && !push_entry_r[channel];
+      slot_allocate[2*channel+1] = push[channel] && push_entry_r[channel];
+      slot_request[2*channel]    = candidate[channel] && !pop_entry_r[channel];
+      slot_request[2*channel+1]  = candidate[channel] && pop_entry_r[channel];
+    end
+  end
+
+  sal_age_matrix #(
+      .N(NUM_SLOTS)
+  ) u_age (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_allocate(slot_allocate),
+      .i_request (slot_request),
+      .o_oldest  (slot_oldest)
+  );
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      winner[channel] = slot_oldest[2*channel] || slot_oldest[2*channel+1];
+    end
+  end
+
+  assign winner_valid  = (winner & eligible) != '0;
+  assign winner_to_mbd = (winner & class_mbd) != '0;
+
+  // ==========================================================================
+  // Winner mux
+  // ==========================================================================
+
+  sal_request_t                     winner_request;
+  logic         [CHANNEL_WIDTH-1:0] winner_channel;
+  logic         [    LEN_WIDTH-1:0] winner_len;
+
+  always_comb begin
+    winner_request = '0;
+    winner_channel = '0;
+    winner_len     = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (winner[channel]) begin
+        winner_request = winner_request | decoded[channel];
+        winner_channel = winner_channel | CHANNEL_WIDTH'(channel);
+        winner_len     = winner_len | head[channel].len;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Admission register
+  // ==========================================================================
+
+  logic admit_accept;
+  logic admit_refuse;
+  logic admit_load;
+  logic mbd_load;
+
+  assign admit_accept = admit_valid_r && i_admit_ready;
+  assign admit_refuse = admit_valid_r && i_admit_line_full;
+  assign admit_load   = !admit_valid_r || i_admit_ready || i_admit_line_full;
+  assign mbd_load     = winner_valid && winner_to_mbd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_valid_r <= 1'b0;
+    end else if (admit_load) begin
+      admit_valid_r <= winner_valid && !winner_to_mbd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (admit_load) begin
+      admit_r         <= winner_request;
+      admit_channel_r <= winner_channel;
+      admit_len_r     <= winner_len;
+      admit_w_beats_r <= winner_request.is_write && carries_w_beats(winner_request.opcode);
+    end
+  end
+
+  assign o_admit_valid = admit_valid_r;
+  assign o_admit       = admit_r;
+
+  // R6 refusal: the channel sleeps until its port frees a tracker
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_full_mask_r <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (i_port_release[channel/2]) begin
+          line_full_mask_r[channel] <= 1'b0;
+        end else if (admit_refuse && admit_channel_r == CHANNEL_WIDTH'(channel)) begin
+          line_full_mask_r[channel] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Barrier and DVM register
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mbd_valid_r <= 1'b0;
+    end else if (mbd_load) begin
+      mbd_valid_r <= 1'b1;
+    end else if (i_mbd_ready) begin
+      mbd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mbd_load) begin
+      mbd_r.port     <= winner_request.port;
+      mbd_r.is_write <= winner_request.is_write;
+      mbd_r.id       <= winner_request.id;
+      mbd_r.opcode   <= winner_request.opcode;
+      mbd_r.addr     <= winner_request.addr;
+    end
+  end
+
+  assign o_mbd_valid   = mbd_valid_r;
+  assign o_mbd_request = mbd_r;
+
+  // Tracker requests leave their buffer on acceptance, sal_mbd requests on load
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      pop[channel] = (admit_accept && admit_channel_r == CHANNEL_WIDTH'(channel)) ||
+          (mbd_load && winner[channel]);
+    end
+  end
+
+  // ==========================================================================
+  // W routing
+  // ==========================================================================
+
+  logic [NUM_PORTS-1:0][LEN_WIDTH-1:0] beat_count_r;
+
+  assign w_job_new.tracker    = i_admit_tracker;
+  assign w_job_new.first_beat = admit_r.first_beat;
+  assign w_job_new.len        = admit_len_r;
+  assign w_job_new.drain      = admit_r.error != ERR_NONE;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      w_job_push[port] = admit_accept && admit_w_beats_r && admit_r.port == PORT_WIDTH'(port);
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_w_route
+    logic last_beat;
+
+    assign last_beat = beat_count_r[port] == w_job[port].len;
+
+    assign o_w_write_valid[port] = w_head_valid[port] && w_job_valid[port] && !w_job[port].drain;
+    assign o_w_write[port].tracker = w_job[port].tracker;
+    assign o_w_write[port].beat = w_job[port].first_beat + beat_count_r[port][BEAT_WIDTH-1:0];
+    assign o_w_write[port].data = w_head[port].data;
+    assign o_w_write[port].strb = w_head[port].strb;
+    assign o_w_write[port].last = last_beat;
+
+    // Beats of a refused write are taken and dropped
+    assign w_pop[port] = w_head_valid[port] && w_job_valid[port] &&
+        (w_job[port].drain || i_w_write_ready[port]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beat_count_r[port] <= '0;
+      end else if (w_pop[port]) begin
+        beat_count_r[port] <= last_beat ? '0 : beat_count_r[port] + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Port idle
+  // ==========================================================================
+
+  // A handshake in this cycle counts as busy, so a drain cannot end on the
+  // edge that brings in a late writeback.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      o_port_idle[port] = !head_valid[2*port] && !head_valid[2*port+1] &&
+          !push[2*port] && !push[2*port+1] &&
+          !w_head_valid[port] && !(i_w_valid[port] && o_w_ready[port]) &&
+          w_job_count[port] == '0 && !port_in_admit[port] &&
+          !(mbd_valid_r && mbd_r.port == PORT_WIDTH'(port));
+    end
+  end
+
+  // ==========================================================================
+  // Error report
+  // ==========================================================================
+
+  // Only admission reports errors, so there is at most one per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_error_valid <= 1'b0;
+    end else begin
+      o_error_valid <= admit_accept && admit_r.error != ERR_NONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (admit_accept) begin
+      o_error.kind   <= admit_r.error;
+      o_error.port   <= admit_r.port;
+      o_error.opcode <= admit_r.opcode;
+      o_error.addr   <= admit_r.addr;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_admit_ready && i_admit_line_full))
+  else $error("sal_ingress: admission both accepted and refused");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_admit_valid && !i_admit_ready && !i_admit_line_full |=> o_admit_valid && $stable(
+      o_admit
+  ))
+  else $error("sal_ingress: admission changed before an answer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mbd_valid && !i_mbd_ready |=> o_mbd_valid && $stable(
+      o_mbd_request
+  ))
+  else $error("sal_ingress: sal_mbd request changed before it was taken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_accept |-> 32'(i_admit_tracker) < NUM_TRACKERS)
+  else $error("sal_ingress: admitted tracker out of range");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner))
+  else $error("sal_ingress: more than one winner");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop & ~head_valid) == '0)
+  else $error("sal_ingress: pop from an empty buffer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (w_job_push & ~w_job_room) == '0)
+  else $error("sal_ingress: W job FIFO overflow");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_valid_r |-> head_valid[admit_channel_r])
+  else $error("sal_ingress: admission without its buffer entry");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mbd_valid_r |-> !is_non_snooping_op(
+      mbd_r.opcode
+  ) && is_mbd_op(
+      mbd_r.opcode
+  ))
+  else $error("sal_ingress: non-barrier, non-DVM request sent to sal_mbd");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mbd_valid_r && mbd_r.opcode inside {OP_DVM_MESSAGE, OP_DVM_SYNC, OP_DVM_COMPLETE}
+      |-> 32'(mbd_r.port) < NUM_CLUSTERS)
+  else $error("sal_ingress: DVM from an I/O port sent to sal_mbd");
+
+  assert property (@(posedge i_clk) !i_enable |-> o_ar_ready == '0 && o_aw_ready == '0 &&
+    o_w_ready == '0)
+  else $error("sal_ingress: ready while disabled");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_w_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_pop[port] |-> w_head[port].last == o_w_write[port].last)
+    else $error("sal_ingress: W last on port %0d disagrees with the burst length", port);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_w_write_valid[port] && !i_w_write_ready[port]
+        |=> o_w_write_valid[port] && $stable(
+        o_w_write[port]
+    ))
+    else $error("sal_ingress: W beat on port %0d changed before it was taken", port);
+  end
+`endif
+
+endmodule
