@@ -2,6 +2,7 @@ rtl/sal_pkg.sv
 -f rtl/sal_common.f
 rtl/sal_ingress.sv
 rtl/sal_tracker_table.sv
+rtl/sal_snoop_filter_bank.sv
 rtl/sal_snoop_filter.sv
 rtl/sal_snoop_engine.sv
 rtl/sal_data_buffer.sv
