@@ -1,0 +1,137 @@
+# ============================================================================
+# Makefile : lint, elaboration, simulation, model checks and synthesis
+# ============================================================================
+
+SHELL        := /bin/bash
+.SHELLFLAGS  := -eu -o pipefail -c
+
+BUILD        := build
+TOP          := sal_home_node
+RTL_LIST     := rtl/sal_home_node.f
+TB_LIST      := dv/sal_tb.f
+TESTLIST     := dv/tests/testlist
+WAIVERS      := rtl/lint/verilator.vlt
+
+SIZE         ?= full
+JOBS         ?= $(shell nproc)
+NUM_CORES    ?= 2
+TEST_TIMEOUT := 600
+
+LAYOUT_PARAMS := NUM_TRACKERS=16 NUM_RESERVED=4 SF_SETS=256
+
+SIM_DIR      := $(BUILD)/sim
+LOG_DIR      := $(SIM_DIR)/logs
+ELAB_DIR     := $(BUILD)/elab
+SYN_DIR      := $(abspath $(BUILD))/syn-$(SIZE)
+
+require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
+
+.PHONY: lint elab test model synth clean run-tests
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --top-module $(TOP) $(WAIVERS) -f $(RTL_LIST)
+SLANG_LINT     := slang --quiet -Werror --top $(TOP) -f $(RTL_LIST)
+
+# The testbench is linted with Verilator's default warnings, which leave out
+# the style group (unused, undriven and naming) that -Wall adds.
+lint:
+	@$(call require,verilator)
+	@$(call require,slang)
+	$(VERILATOR_LINT)
+	$(VERILATOR_LINT) $(addprefix -G,$(LAYOUT_PARAMS))
+	$(SLANG_LINT)
+	$(SLANG_LINT) $(addprefix -G ,$(LAYOUT_PARAMS))
+	verilator --lint-only --quiet-stats --timing --top-module sal_tb $(WAIVERS) -f $(TB_LIST)
+
+# ============================================================================
+# Elaboration checks
+# ============================================================================
+
+# A variable that nothing drives reaches Yosys as a buffer from an all-x
+# constant, which check does not report, so such buffers are listed here.
+elab:
+	@$(call require,yosys)
+	@mkdir -p $(ELAB_DIR)
+	yosys -q -l $(ELAB_DIR)/elab.log \
+	  -p 'read_slang -D SYNTHESIS --top $(TOP) -f $(RTL_LIST); script rtl/lint/elab.ys' \
+	  -p 'write_rtlil $(ELAB_DIR)/$(TOP).il'
+	@awk '/^ *cell \$$buf /            { in_buffer = 1; from_x = 0 } \
+	      /^ *end$$/                    { in_buffer = 0 } \
+	      in_buffer && /connect \\A / && /[0-9]+'"'"'[01xz]*x/ { from_x = 1 } \
+	      in_buffer && from_x && /connect \\Y / { print "error: undriven " $$3 $$4; found++ } \
+	      END { exit found > 0 }' $(ELAB_DIR)/$(TOP).il
+	@echo "elab: no latch, loop, initial value, undriven or multiply driven net"
+
+# ============================================================================
+# Simulation
+# ============================================================================
+
+VERILATOR_SIM := verilator --binary --quiet-build --quiet-stats --timing --assert -j 2 \
+                 --x-initial unique --x-assign unique --top-module sal_tb \
+                 -Mdir $(SIM_DIR) -o Vsal_tb $(WAIVERS) -f $(TB_LIST)
+
+# Testlist lines are "name seed [known-issue]" with # comments
+TESTLIST_AWK := '{ sub(/\#.*/, "") } NF >= 2'
+
+test:
+	@$(call require,verilator)
+	@test -s $(TESTLIST) || { echo "error: $(TESTLIST) is missing or empty" >&2; exit 1; }
+	@mkdir -p $(SIM_DIR)
+	$(VERILATOR_SIM)
+	@rm -rf $(LOG_DIR)
+	@mkdir -p $(LOG_DIR)
+	@tests=$$(awk $(TESTLIST_AWK)' { print $$1 "." $$2 }' $(TESTLIST)); \
+	  test -n "$$tests" || { echo "error: $(TESTLIST) lists no test" >&2; exit 1; }; \
+	  $(MAKE) --no-print-directory -j$(JOBS) run-tests TESTS="$$tests"
+	@awk $(TESTLIST_AWK)' { \
+	    result = "$(LOG_DIR)/" $$1 "." $$2 ".result"; status = "MISSING"; \
+	    if ((getline status < result) <= 0) status = "MISSING"; close(result); \
+	    if (status == "PASS") passed++; \
+	    else if ($$3 == "known-issue") { skipped++; print "known issue: " $$1 " seed " $$2 " (" status ")" } \
+	    else { failed++; print "failed: " $$1 " seed " $$2 " (" status "), log $(LOG_DIR)/" $$1 "." $$2 ".log" } \
+	  } END { \
+	    summary = passed + 0 " passed, " failed + 0 " failed"; \
+	    if (skipped) summary = summary ", " skipped " skipped"; \
+	    print summary; exit failed > 0 }' $(TESTLIST)
+
+run-tests: $(addprefix $(LOG_DIR)/,$(addsuffix .result,$(TESTS)))
+
+# Verilator's own status lines start with "- " and are not test output
+$(LOG_DIR)/%.result:
+	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(LOG_DIR)/$*.log; \
+	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(SIM_DIR)/Vsal_tb +TEST=$$name +SEED=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet > $$log 2>&1 || rc=$$?; \
+	  last=$$(grep -v '^- ' $$log | tail -n 1 || true); \
+	  if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then status=PASS; \
+	  elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=TIMEOUT; \
+	  else status=FAIL; fi; \
+	  echo $$status > $@; \
+	  printf '%-8s %s seed %s\n' $$status $$name $$seed
+
+# ============================================================================
+# Model checking
+# ============================================================================
+
+model:
+	@$(call require,rumur)
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model all
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+synth:
+	@$(call require,yosys)
+	@$(call require,openroad)
+	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	$(MAKE) -C $(SYN_DIR) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(SYN_DIR) SAL_ROOT=$(CURDIR) SAL_RTL_LIST=$(RTL_LIST) SIZE=$(SIZE) \
+	  NUM_CORES=$(NUM_CORES) synth synth-report
+	syn/report.sh $(SYN_DIR) $(TOP)
+
+clean:
+	rm -rf $(BUILD)
