@@ -1,6 +1,13 @@
 rtl/sal_pkg.sv
 -f rtl/sal_common.f
+rtl/sal_tracker_pkg.sv
 rtl/sal_ingress.sv
+rtl/sal_tracker_alloc.sv
+rtl/sal_tracker_place.sv
+rtl/sal_tracker_pick.sv
+rtl/sal_tracker_issue.sv
+rtl/sal_tracker_ack.sv
+rtl/sal_tracker_entry.sv
 rtl/sal_tracker_table.sv
 rtl/sal_snoop_filter_bank.sv
 rtl/sal_snoop_filter.sv

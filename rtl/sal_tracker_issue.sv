@@ -1,0 +1,384 @@
+// ============================================================================
+// sal_tracker_issue.sv : filter, snoop and memory issue paths
+// ============================================================================
+
+module sal_tracker_issue
+  import sal_pkg::*;
+  import sal_tracker_pkg::*;
+#(
+    parameter  int NUM_TRACKERS = 64,
+    localparam int INDEX_WIDTH  = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Admission in progress
+    input logic                              i_admit_valid,
+    input logic                              i_admit_fire,
+    input logic                              i_admit_failed,
+    input logic                              i_admit_head,
+    input logic                              i_admit_id_start_ok,
+    input logic        [  TRACKER_WIDTH-1:0] i_admit_tracker,
+    input logic        [LINE_ADDR_WIDTH-1:0] i_admit_line,
+    input sal_opcode_e                       i_admit_opcode,
+    input logic        [     PORT_WIDTH-1:0] i_admit_port,
+
+    // Victims and tracker state
+    input logic [NUM_BANKS-1:0] i_victim_valid,
+    input logic [NUM_BANKS-1:0][LINE_ADDR_WIDTH-1:0] i_victim_line,
+    input logic [NUM_BANKS-1:0][1:0] i_pending_valid,
+    input logic [NUM_BANKS-1:0][1:0][LINE_ADDR_WIDTH-1:0] i_pending_line,
+    input logic [NUM_TRACKERS-1:0] i_head,
+    input sal_tracker_info_t [NUM_TRACKERS-1:0] i_info,
+    input sal_snoop_job_t [NUM_TRACKERS-1:0] i_entry_job,
+    input sal_mem_request_t [NUM_TRACKERS-1:0] i_entry_mem,
+
+    // Scheduler picks
+    input logic [  NUM_BANKS-1:0]                    i_filter_pick_valid,
+    input logic [  NUM_BANKS-1:0][TRACKER_WIDTH-1:0] i_filter_pick,
+    input logic                                      i_snoop_pick_valid,
+    input logic [INDEX_WIDTH-1:0]                    i_snoop_pick,
+    input logic [  NUM_BANKS-1:0]                    i_mem_pick_valid,
+    input logic [  NUM_BANKS-1:0][TRACKER_WIDTH-1:0] i_mem_pick,
+
+    // Snoop filter
+    output logic             [NUM_BANKS-1:0] o_sf_request_valid,
+    input  logic             [NUM_BANKS-1:0] i_sf_request_ready,
+    output sal_sf_request_t  [NUM_BANKS-1:0] o_sf_request,
+    output logic             [NUM_BANKS-1:0] o_sf_cancel,
+    input  logic             [NUM_BANKS-1:0] i_sf_response_valid,
+    input  sal_sf_response_t [NUM_BANKS-1:0] i_sf_response,
+
+    // Snoop engine and memory ports
+    output logic                             o_snoop_job_valid,
+    input  logic                             i_snoop_job_ready,
+    output sal_snoop_job_t                   o_snoop_job,
+    output logic             [NUM_BANKS-1:0] o_mem_request_valid,
+    input  logic             [NUM_BANKS-1:0] i_mem_request_ready,
+    output sal_mem_request_t [NUM_BANKS-1:0] o_mem_request,
+
+    // Tracker events
+    output logic [    NUM_BANKS-1:0]                    o_filter_load,
+    output logic [    NUM_BANKS-1:0]                    o_filter_accept,
+    output logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] o_filter_tracker,
+    output logic [    NUM_BANKS-1:0]                    o_filter_cancel,
+    output logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] o_cancel_tracker,
+    output logic [    NUM_BANKS-1:0]                    o_speculative_accept,
+    output logic [    NUM_BANKS-1:0]                    o_fast_snoop,
+    output logic [    NUM_BANKS-1:0]                    o_fast_read,
+    output logic                                        o_snoop_load,
+    output logic                                        o_snoop_accept,
+    output logic [TRACKER_WIDTH-1:0]                    o_snoop_tracker,
+    output logic [    NUM_BANKS-1:0]                    o_mem_load,
+    output logic [    NUM_BANKS-1:0]                    o_mem_accept,
+    output logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] o_mem_tracker
+);
+
+  // ==========================================================================
+  // Filter ops
+  // ==========================================================================
+
+  // A new request is offered to its bank in the admission cycle, before the
+  // CAM has ruled, and cancelled in the next cycle if it must wait. An op that
+  // a victim on its line overtakes is cancelled the same way.
+  logic            [NUM_BANKS-1:0]                      filter_out_valid_r;
+  sal_sf_request_t [NUM_BANKS-1:0]                      filter_out_r;
+  logic            [NUM_BANKS-1:0]                      filter_accept;
+  logic            [NUM_BANKS-1:0]                      filter_scheduled_accept;
+  logic            [NUM_BANKS-1:0]                      filter_load;
+  logic            [NUM_BANKS-1:0]                      speculative;
+  logic            [NUM_BANKS-1:0]                      speculative_accept;
+  logic            [NUM_BANKS-1:0]                      offered_conflict;
+  logic            [NUM_BANKS-1:0]                      offered_bad;
+  logic            [NUM_BANKS-1:0]                      accepted_valid_r;
+  logic            [NUM_BANKS-1:0]                      accepted_real_r;
+  logic            [NUM_BANKS-1:0]                      accepted_bad_r;
+  logic            [NUM_BANKS-1:0][  TRACKER_WIDTH-1:0] accepted_tracker_r;
+  logic            [NUM_BANKS-1:0][LINE_ADDR_WIDTH-1:0] accepted_line_r;
+  logic            [NUM_BANKS-1:0]                      filter_cancel_event;
+  sal_sf_request_t                                      speculative_request;
+
+  // Only the first cycle of an admission is offered, so a request held back
+  // at admission does not take the bank every cycle
+  logic                                                 admit_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_held_r <= 1'b0;
+    end else begin
+      admit_held_r <= i_admit_valid && !i_admit_fire;
+    end
+  end
+
+  assign speculative_request.tracker = i_admit_tracker;
+  assign speculative_request.line    = i_admit_line;
+  assign speculative_request.opcode  = i_admit_opcode;
+  assign speculative_request.port    = i_admit_port;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      speculative[bank] = i_admit_valid && !admit_held_r && !i_admit_failed &&
+          needs_filter_op(i_admit_opcode) && i_admit_line[0] == 1'(bank) &&
+          !filter_out_valid_r[bank] && i_sf_request_ready[bank];
+
+      o_sf_request_valid[bank] = filter_out_valid_r[bank] || speculative[bank];
+      o_sf_request[bank] = filter_out_valid_r[bank] ? filter_out_r[bank] : speculative_request;
+
+      filter_accept[bank] = o_sf_request_valid[bank] && i_sf_request_ready[bank];
+      filter_scheduled_accept[bank] = filter_out_valid_r[bank] && i_sf_request_ready[bank];
+      speculative_accept[bank] = speculative[bank];
+      filter_load[bank]             = i_filter_pick_valid[bank] &&
+                                      (!filter_out_valid_r[bank] ||
+                                       filter_scheduled_accept[bank]);
+
+      offered_conflict[bank] = i_victim_valid[bank] &&
+                               i_victim_line[bank] == o_sf_request[bank].line;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (i_pending_valid[bank][slot] && i_pending_line[bank][slot] == o_sf_request[bank].line) begin
+          offered_conflict[bank] = 1'b1;
+        end
+      end
+
+      if (filter_out_valid_r[bank]) begin
+        offered_bad[bank] = offered_conflict[bank] ||
+                            !i_head[filter_out_r[bank].tracker[INDEX_WIDTH-1:0]];
+      end else begin
+        offered_bad[bank] = offered_conflict[bank] || !i_admit_fire || !i_admit_head ||
+                            !i_admit_id_start_ok;
+      end
+
+      o_sf_cancel[bank] = accepted_valid_r[bank] &&
+                          (accepted_bad_r[bank] ||
+                           (i_victim_valid[bank] &&
+                            i_victim_line[bank] == accepted_line_r[bank]));
+      filter_cancel_event[bank] = o_sf_cancel[bank] && accepted_real_r[bank];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filter_out_valid_r <= '0;
+      accepted_valid_r   <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (filter_load[bank]) begin
+          filter_out_valid_r[bank] <= 1'b1;
+        end else if (filter_scheduled_accept[bank]) begin
+          filter_out_valid_r[bank] <= 1'b0;
+        end
+      end
+      accepted_valid_r <= filter_accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (filter_load[bank]) begin
+        filter_out_r[bank].tracker <= i_filter_pick[bank];
+        filter_out_r[bank].line    <= i_info[i_filter_pick[bank][INDEX_WIDTH-1:0]].line;
+        filter_out_r[bank].opcode  <= i_info[i_filter_pick[bank][INDEX_WIDTH-1:0]].opcode;
+        filter_out_r[bank].port    <= i_info[i_filter_pick[bank][INDEX_WIDTH-1:0]].port;
+      end
+      if (filter_accept[bank]) begin
+        accepted_real_r[bank]    <= filter_out_valid_r[bank] || i_admit_fire;
+        accepted_bad_r[bank]     <= offered_bad[bank];
+        accepted_tracker_r[bank] <= o_sf_request[bank].tracker;
+        accepted_line_r[bank]    <= o_sf_request[bank].line;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fast paths from the filter response
+  // ==========================================================================
+
+  sal_filter_plan_t  [NUM_BANKS-1:0] response_plan;
+  sal_tracker_info_t [NUM_BANKS-1:0] response_info;
+  sal_snoop_job_t    [NUM_BANKS-1:0] fast_job;
+  sal_mem_request_t  [NUM_BANKS-1:0] fast_read;
+  logic              [NUM_BANKS-1:0] fast_job_offer;
+  logic              [NUM_BANKS-1:0] fast_job_take;
+  logic              [NUM_BANKS-1:0] fast_read_offer;
+  logic              [NUM_BANKS-1:0] fast_read_take;
+  logic                              snoop_out_valid_r;
+  sal_snoop_job_t                    snoop_out_r;
+  logic              [NUM_BANKS-1:0] mem_out_valid_r;
+  sal_mem_request_t  [NUM_BANKS-1:0] mem_out_r;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      response_info[bank] = i_info[i_sf_response[bank].tracker[INDEX_WIDTH-1:0]];
+      response_plan[bank] = plan_filter(
+        response_info[bank].opcode,
+        response_info[bank].first_beat,
+        i_sf_response[bank].retry,
+        i_sf_response[bank].requester_present,
+        i_sf_response[bank].targets
+      );
+
+      fast_job[bank].tracker = i_sf_response[bank].tracker;
+      fast_job[bank].line = response_info[bank].line;
+      fast_job[bank].first_beat = response_plan[bank].snoop_beat;
+      fast_job[bank].snoop = response_plan[bank].snoop_op;
+      fast_job[bank].targets = i_sf_response[bank].targets;
+
+      fast_read[bank].tracker = i_sf_response[bank].tracker;
+      fast_read[bank].line = response_info[bank].line;
+      fast_read[bank].is_write = 1'b0;
+      fast_read[bank].posted = 1'b0;
+      fast_read[bank].full = 1'b1;
+      fast_read[bank].first_beat = '0;
+      fast_read[bank].last_beat = BEAT_WIDTH'(BEATS_PER_LINE - 1);
+
+      fast_job_offer[bank] = i_sf_response_valid[bank] && response_plan[bank].snoop;
+      fast_read_offer[bank] = i_sf_response_valid[bank] && response_plan[bank].read_now;
+      fast_read_take[bank]  = fast_read_offer[bank] && !mem_out_valid_r[bank] &&
+                              i_mem_request_ready[bank];
+    end
+    fast_job_take[0] = fast_job_offer[0] && !snoop_out_valid_r && i_snoop_job_ready;
+    fast_job_take[1] = fast_job_offer[1] && !fast_job_offer[0] && !snoop_out_valid_r &&
+                       i_snoop_job_ready;
+  end
+
+  // ==========================================================================
+  // Snoop jobs
+  // ==========================================================================
+
+  logic snoop_scheduled_accept;
+  logic snoop_load;
+
+  assign snoop_scheduled_accept = snoop_out_valid_r && i_snoop_job_ready;
+  assign snoop_load = i_snoop_pick_valid && (!snoop_out_valid_r || snoop_scheduled_accept);
+
+  assign o_snoop_job_valid = snoop_out_valid_r || fast_job_take != '0;
+  assign o_snoop_job            = snoop_out_valid_r ? snoop_out_r :
+                                  fast_job_take[0]  ? fast_job[0] : fast_job[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snoop_out_valid_r <= 1'b0;
+    end else if (snoop_load) begin
+      snoop_out_valid_r <= 1'b1;
+    end else if (snoop_scheduled_accept) begin
+      snoop_out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (snoop_load) begin
+      snoop_out_r <= i_entry_job[i_snoop_pick];
+    end
+  end
+
+  // ==========================================================================
+  // Memory requests
+  // ==========================================================================
+
+  logic [NUM_BANKS-1:0] mem_scheduled_accept;
+  logic [NUM_BANKS-1:0] mem_load;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      mem_scheduled_accept[bank] = mem_out_valid_r[bank] && i_mem_request_ready[bank];
+      mem_load[bank]             = i_mem_pick_valid[bank] &&
+                                   (!mem_out_valid_r[bank] || mem_scheduled_accept[bank]);
+      o_mem_request_valid[bank] = mem_out_valid_r[bank] || fast_read_take[bank];
+      o_mem_request[bank] = mem_out_valid_r[bank] ? mem_out_r[bank] : fast_read[bank];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_out_valid_r <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (mem_load[bank]) begin
+          mem_out_valid_r[bank] <= 1'b1;
+        end else if (mem_scheduled_accept[bank]) begin
+          mem_out_valid_r[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (mem_load[bank]) begin
+        mem_out_r[bank] <= i_entry_mem[i_mem_pick[bank][INDEX_WIDTH-1:0]];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tracker events
+  // ==========================================================================
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      o_filter_tracker[bank] = filter_out_r[bank].tracker;
+      o_cancel_tracker[bank] = accepted_tracker_r[bank];
+      o_mem_tracker[bank]    = mem_out_r[bank].tracker;
+    end
+  end
+
+  assign o_filter_load        = filter_load;
+  assign o_filter_accept      = filter_scheduled_accept;
+  assign o_filter_cancel      = filter_cancel_event;
+  assign o_speculative_accept = speculative_accept;
+  assign o_fast_snoop         = fast_job_take;
+  assign o_fast_read          = fast_read_take;
+  assign o_snoop_load         = snoop_load;
+  assign o_snoop_accept       = snoop_scheduled_accept;
+  assign o_snoop_tracker      = snoop_out_r.tracker;
+  assign o_mem_load           = mem_load;
+  assign o_mem_accept         = mem_scheduled_accept;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sf_request_valid[bank] && !i_sf_request_ready[bank] |=>
+        o_sf_request_valid[bank] && $stable(
+        o_sf_request[bank]
+    ))
+    else $error("sal_tracker_issue: filter op on bank %0d changed before it was taken", bank);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_request_valid[bank] && !i_mem_request_ready[bank] |=>
+        o_mem_request_valid[bank] && $stable(
+        o_mem_request[bank]
+    ))
+    else $error("sal_tracker_issue: memory request %0d changed before it was taken", bank);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sf_request_valid[bank] |-> o_sf_request[bank].line[0] == 1'(bank))
+    else $error("sal_tracker_issue: filter op on the wrong bank");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_request_valid[bank] |-> o_mem_request[bank].line[0] == 1'(bank))
+    else $error("sal_tracker_issue: memory request on the wrong port");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sf_cancel[bank] |-> $past(
+        o_sf_request_valid[bank] && i_sf_request_ready[bank]
+    ))
+    else $error("sal_tracker_issue: cancel without an op accepted last cycle");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fast_job_take))
+  else $error("sal_tracker_issue: two fast snoop jobs in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_snoop_job_valid && !i_snoop_job_ready |=> o_snoop_job_valid && $stable(
+      o_snoop_job
+  ))
+  else $error("sal_tracker_issue: snoop job changed before it was taken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_snoop_job_valid |-> o_snoop_job.targets != '0)
+  else $error("sal_tracker_issue: snoop job without targets");
+`endif
+
+endmodule

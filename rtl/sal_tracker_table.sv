@@ -1,0 +1,869 @@
+// ============================================================================
+// sal_tracker_table.sv : transaction trackers, line queues and schedulers
+// ============================================================================
+
+module sal_tracker_table
+  import sal_pkg::*;
+  import sal_tracker_pkg::*;
+#(
+    parameter int NUM_CLUSTERS        = 4,
+    parameter int NUM_PORTS           = 7,
+    parameter int NUM_TRACKERS        = 64,
+    parameter int NUM_RESERVED        = 8,
+    parameter int NUM_VICTIM_RESERVED = 2,
+    parameter int IO_LINE_LIMIT       = 2
+) (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_broadcast_mode,
+    input logic [NUM_CLUSTERS-1:0] i_in_domain,
+
+    // Admission
+    input  logic                                                i_admit_valid,
+    output logic                                                o_admit_ready,
+    output logic                                                o_admit_line_full,
+    input  sal_request_t                                        i_admit,
+    output logic         [TRACKER_WIDTH-1:0]                    o_admit_tracker,
+    output logic         [  TRACKER_WIDTH:0]                    o_free_count,
+    output logic         [  TRACKER_WIDTH:0]                    o_writeback_count,
+    output logic         [    NUM_PORTS-1:0]                    o_port_release,
+    input  logic         [    NUM_PORTS-1:0]                    i_write_done_valid,
+    input  logic         [    NUM_PORTS-1:0][TRACKER_WIDTH-1:0] i_write_done_tracker,
+
+    // Snoop filter
+    output logic             [NUM_BANKS-1:0]                    o_sf_request_valid,
+    input  logic             [NUM_BANKS-1:0]                    i_sf_request_ready,
+    output sal_sf_request_t  [NUM_BANKS-1:0]                    o_sf_request,
+    output logic             [NUM_BANKS-1:0]                    o_sf_cancel,
+    input  logic             [NUM_BANKS-1:0]                    i_sf_lookup_valid,
+    input  logic             [NUM_BANKS-1:0][TRACKER_WIDTH-1:0] i_sf_lookup_tracker,
+    input  logic             [NUM_BANKS-1:0]                    i_sf_response_valid,
+    input  sal_sf_response_t [NUM_BANKS-1:0]                    i_sf_response,
+    input  logic             [NUM_BANKS-1:0]                    i_victim_valid,
+    input  sal_victim_t      [NUM_BANKS-1:0]                    i_victim,
+    output logic             [NUM_BANKS-1:0]                    o_victim_grant,
+    output logic             [NUM_BANKS-1:0]                    o_victim_placed,
+
+    // Snoop engine
+    output logic            o_snoop_job_valid,
+    input  logic            i_snoop_job_ready,
+    output sal_snoop_job_t  o_snoop_job,
+    input  logic            i_snoop_done_valid,
+    input  sal_snoop_done_t i_snoop_done,
+
+    // Memory ports
+    output logic             [NUM_BANKS-1:0] o_mem_request_valid,
+    input  logic             [NUM_BANKS-1:0] i_mem_request_ready,
+    output sal_mem_request_t [NUM_BANKS-1:0] o_mem_request,
+    input  logic             [NUM_BANKS-1:0] i_mem_read_done_valid,
+    input  sal_mem_event_t   [NUM_BANKS-1:0] i_mem_read_done,
+    input  logic             [NUM_BANKS-1:0] i_mem_write_done_valid,
+    input  sal_mem_event_t   [NUM_BANKS-1:0] i_mem_write_done,
+    input  logic             [NUM_BANKS-1:0] i_mem_write_posted_valid,
+    input  sal_mem_event_t   [NUM_BANKS-1:0] i_mem_write_posted,
+
+    // Line data buffer
+    output logic                                 o_line_clear_valid,
+    output logic             [TRACKER_WIDTH-1:0] o_line_clear_tracker,
+    output logic                                 o_stream_valid,
+    input  logic                                 i_stream_ready,
+    output sal_read_stream_t                     o_stream,
+    output logic             [ NUM_TRACKERS-1:0] o_stream_final,
+    input  logic             [    NUM_PORTS-1:0] i_read_done_valid,
+    input  sal_read_done_t   [    NUM_PORTS-1:0] i_read_done,
+
+    // B channels and acknowledges
+    output logic                [   NUM_PORTS-1:0] o_b_valid,
+    input  logic                [   NUM_PORTS-1:0] i_b_ready,
+    output sal_b_t              [   NUM_PORTS-1:0] o_b,
+    input  logic                [   NUM_PORTS-1:0] i_mbd_b_valid,
+    output logic                [   NUM_PORTS-1:0] o_mbd_b_ready,
+    input  sal_write_response_t [   NUM_PORTS-1:0] i_mbd_b,
+    input  logic                [NUM_CLUSTERS-1:0] i_rack,
+    input  logic                [NUM_CLUSTERS-1:0] i_wack,
+
+    // Status
+    output logic       [   NUM_PORTS-1:0][NUM_TRACKERS-1:0] o_port_pending,
+    output logic       [NUM_CLUSTERS-1:0]                   o_cluster_busy,
+    output logic                                            o_error_valid,
+    output sal_error_t                                      o_error
+);
+
+  localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
+  localparam int PORT_INDEX_WIDTH = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
+  localparam int SEQUENCE_WIDTH = INDEX_WIDTH + 2;
+
+  // Snoop targets and the broadcast choice are settled in the filter response,
+  // and the domain in the ingress
+  logic unused_inputs;
+  assign unused_inputs = i_broadcast_mode ^ (^i_in_domain) ^ (^i_admit.domain) ^
+                         i_snoop_done.shared_seen;
+
+  // ==========================================================================
+  // Tracker state
+  // ==========================================================================
+
+  sal_tracker_view_t [NUM_TRACKERS-1:0]                     view;
+  sal_tracker_info_t [NUM_TRACKERS-1:0]                     info;
+  logic              [NUM_TRACKERS-1:0][ TRACKER_WIDTH-1:0] prev;
+  logic              [NUM_TRACKERS-1:0]                     filter_ready;
+  logic              [NUM_TRACKERS-1:0]                     snoop_ready;
+  logic              [NUM_TRACKERS-1:0]                     mem_ready;
+  logic              [NUM_TRACKERS-1:0]                     clear_ready;
+  logic              [NUM_TRACKERS-1:0]                     stream_ready;
+  logic              [NUM_TRACKERS-1:0]                     b_ready;
+  logic              [NUM_TRACKERS-1:0]                     release_vector;
+  logic              [NUM_TRACKERS-1:0]                     free_vector;
+  logic              [NUM_TRACKERS-1:0]                     final_vector;
+  logic              [NUM_TRACKERS-1:0]                     started_vector;
+  logic              [NUM_TRACKERS-1:0]                     issued_vector;
+  logic              [NUM_TRACKERS-1:0]                     started_now;
+  logic              [NUM_TRACKERS-1:0]                     allocate;
+  logic              [NUM_TRACKERS-1:0]                     ack_wait;
+  logic              [NUM_TRACKERS-1:0][SEQUENCE_WIDTH-1:0] ack_order;
+  sal_snoop_job_t    [NUM_TRACKERS-1:0]                     entry_job;
+  sal_mem_request_t  [NUM_TRACKERS-1:0]                     entry_mem;
+  sal_read_stream_t  [NUM_TRACKERS-1:0]                     entry_stream;
+  sal_b_t            [NUM_TRACKERS-1:0]                     entry_b;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      started_vector[entry] = view[entry].started;
+      issued_vector[entry]  = view[entry].response_issued;
+    end
+  end
+
+  // ==========================================================================
+  // Allocation and admission
+  // ==========================================================================
+
+  logic                                                               admit_fire;
+  logic                                                               admit_head;
+  logic                                                               admit_prev_valid;
+  logic [  TRACKER_WIDTH-1:0]                                         admit_prev;
+  logic                                                               admit_id_pred_valid;
+  logic [  TRACKER_WIDTH-1:0]                                         admit_id_pred;
+  logic                                                               admit_id_start_ok;
+  logic [LINE_ADDR_WIDTH-1:0]                                         admit_line;
+  logic                                                               admit_bank;
+  logic                                                               admit_failed;
+  logic [      NUM_BANKS-1:0][TRACKER_WIDTH-1:0]                      victim_tracker;
+  logic [      NUM_BANKS-1:0][              1:0]                      pending_valid;
+  logic [      NUM_BANKS-1:0][              1:0][LINE_ADDR_WIDTH-1:0] pending_line;
+  logic                                                               claim_budget;
+
+  assign admit_line   = i_admit.addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+  assign admit_bank   = admit_line[0];
+  assign admit_failed = i_admit.error != ERR_NONE;
+
+  sal_tracker_alloc #(
+      .NUM_CLUSTERS (NUM_CLUSTERS),
+      .NUM_TRACKERS (NUM_TRACKERS),
+      .IO_LINE_LIMIT(IO_LINE_LIMIT)
+  ) u_alloc (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_admit_valid        (i_admit_valid),
+      .i_admit_line         (admit_line),
+      .i_admit_port         (i_admit.port),
+      .i_admit_is_write     (i_admit.is_write),
+      .i_admit_id           (i_admit.id),
+      .i_admit_failed       (admit_failed),
+      .i_admit_writeback    (is_writeback_op(i_admit.opcode)),
+      .o_admit_ready        (o_admit_ready),
+      .o_admit_line_full    (o_admit_line_full),
+      .o_admit_tracker      (o_admit_tracker),
+      .o_admit_head         (admit_head),
+      .o_admit_prev_valid   (admit_prev_valid),
+      .o_admit_prev         (admit_prev),
+      .o_admit_id_pred_valid(admit_id_pred_valid),
+      .o_admit_id_pred      (admit_id_pred),
+      .o_admit_id_start_ok  (admit_id_start_ok),
+      .i_victim_valid       (i_victim_valid),
+      .o_victim_tracker     (victim_tracker),
+      .i_pending_valid      (pending_valid),
+      .i_pending_line       (pending_line),
+      .i_lookup_valid       (i_sf_lookup_valid),
+      .i_lookup_tracker     (i_sf_lookup_tracker),
+      .o_victim_grant       (o_victim_grant),
+      .i_view               (view),
+      .i_info               (info),
+      .i_release            (release_vector),
+      .i_free               (free_vector),
+      .o_claim_budget       (claim_budget),
+      .o_free_count         (o_free_count),
+      .o_writeback_count    (o_writeback_count)
+  );
+
+  assign admit_fire = o_admit_ready;
+
+  sal_tracker_info_t                 admit_info;
+  sal_tracker_info_t [NUM_BANKS-1:0] victim_info;
+
+  always_comb begin
+    admit_info.port           = i_admit.port;
+    admit_info.is_write       = i_admit.is_write;
+    admit_info.id             = i_admit.id;
+    admit_info.opcode         = i_admit.opcode;
+    admit_info.line           = admit_line;
+    admit_info.first_beat     = i_admit.first_beat;
+    admit_info.last_beat      = i_admit.last_beat;
+    admit_info.victim_holders = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      victim_info[bank].port           = '0;
+      victim_info[bank].is_write       = 1'b0;
+      victim_info[bank].id             = '0;
+      victim_info[bank].opcode         = OP_CLEAN_INVALID;
+      victim_info[bank].line           = i_victim[bank].line;
+      victim_info[bank].first_beat     = '0;
+      victim_info[bank].last_beat      = '0;
+      victim_info[bank].victim_holders = i_victim[bank].holders;
+    end
+  end
+
+  // ==========================================================================
+  // Victim placement
+  // ==========================================================================
+
+  logic [    NUM_BANKS-1:0]                      placed;
+  logic [TRACKER_WIDTH-1:0]                      placed_tracker;
+  logic                                          placed_head;
+  logic                                          placed_tail;
+  logic [TRACKER_WIDTH-1:0]                      placed_prev;
+  logic                                          demote;
+  logic                                          relink;
+  logic [TRACKER_WIDTH-1:0]                      relink_tracker;
+  logic                                          lose_tail;
+  logic [TRACKER_WIDTH-1:0]                      head_tracker;
+  logic [    NUM_BANKS-1:0][LINE_ADDR_WIDTH-1:0] victim_line;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      victim_line[bank] = i_victim[bank].line;
+    end
+  end
+
+  sal_tracker_place #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_place (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_victim_valid  (i_victim_valid),
+      .i_victim_line   (victim_line),
+      .i_victim_tracker(victim_tracker),
+      .i_view          (view),
+      .i_info          (info),
+      .i_prev          (prev),
+      .i_release       (release_vector),
+      .i_started_now   (started_now),
+      .o_pending_valid (pending_valid),
+      .o_pending_line  (pending_line),
+      .o_placed        (placed),
+      .o_placed_tracker(placed_tracker),
+      .o_placed_head   (placed_head),
+      .o_placed_tail   (placed_tail),
+      .o_placed_prev   (placed_prev),
+      .o_demote        (demote),
+      .o_relink        (relink),
+      .o_relink_tracker(relink_tracker),
+      .o_lose_tail     (lose_tail),
+      .o_head_tracker  (head_tracker)
+  );
+
+  assign o_victim_placed = placed;
+
+  // ==========================================================================
+  // Schedulers
+  // ==========================================================================
+
+  logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] filter_request;
+  logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] mem_request;
+  logic [ NUM_TRACKERS-1:0]                    b_request;
+  logic [    NUM_BANKS-1:0]                    filter_pick_valid;
+  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_pick;
+  logic [    NUM_BANKS-1:0]                    mem_pick_valid;
+  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] mem_pick;
+  logic                                        snoop_pick_valid;
+  logic [TRACKER_WIDTH-1:0]                    snoop_pick;
+  logic                                        stream_pick_valid;
+  logic [TRACKER_WIDTH-1:0]                    stream_pick;
+  logic                                        b_pick_valid;
+  logic [TRACKER_WIDTH-1:0]                    b_pick;
+  logic [    NUM_PORTS-1:0]                    b_port_free;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        filter_request[bank][entry] = filter_ready[entry] && info[entry].line[0] == 1'(bank);
+        mem_request[bank][entry]    = mem_ready[entry] && info[entry].line[0] == 1'(bank);
+      end
+      b_request[entry] = b_ready[entry] &&
+                         b_port_free[info[entry].port[PORT_INDEX_WIDTH-1:0]] &&
+                         !i_mbd_b_valid[info[entry].port[PORT_INDEX_WIDTH-1:0]];
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_pick
+    sal_tracker_pick #(
+        .NUM_TRACKERS(NUM_TRACKERS)
+    ) u_filter_pick (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_allocate(allocate),
+        .i_ready   (filter_request[bank]),
+        .o_valid   (filter_pick_valid[bank]),
+        .o_index   (filter_pick[bank])
+    );
+
+    sal_tracker_pick #(
+        .NUM_TRACKERS(NUM_TRACKERS)
+    ) u_mem_pick (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_allocate(allocate),
+        .i_ready   (mem_request[bank]),
+        .o_valid   (mem_pick_valid[bank]),
+        .o_index   (mem_pick[bank])
+    );
+  end
+
+  sal_tracker_pick #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_snoop_pick (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_allocate(allocate),
+      .i_ready   (snoop_ready),
+      .o_valid   (snoop_pick_valid),
+      .o_index   (snoop_pick)
+  );
+
+  sal_tracker_pick #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_stream_pick (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_allocate(allocate),
+      .i_ready   (stream_ready),
+      .o_valid   (stream_pick_valid),
+      .o_index   (stream_pick)
+  );
+
+  sal_tracker_pick #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_b_pick (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_allocate(allocate),
+      .i_ready   (b_request),
+      .o_valid   (b_pick_valid),
+      .o_index   (b_pick)
+  );
+
+  // ==========================================================================
+  // Filter, snoop and memory issue
+  // ==========================================================================
+
+  logic [ NUM_TRACKERS-1:0]                    head_vector;
+  logic [    NUM_BANKS-1:0]                    filter_load;
+  logic [    NUM_BANKS-1:0]                    filter_scheduled_accept;
+  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_tracker;
+  logic [    NUM_BANKS-1:0]                    filter_cancel_event;
+  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] cancel_tracker;
+  logic [    NUM_BANKS-1:0]                    speculative_accept;
+  logic [    NUM_BANKS-1:0]                    fast_job_take;
+  logic [    NUM_BANKS-1:0]                    fast_read_take;
+  logic                                        snoop_load;
+  logic                                        snoop_scheduled_accept;
+  logic [TRACKER_WIDTH-1:0]                    snoop_tracker;
+  logic [    NUM_BANKS-1:0]                    mem_load;
+  logic [    NUM_BANKS-1:0]                    mem_scheduled_accept;
+  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] mem_tracker;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      head_vector[entry] = view[entry].head;
+    end
+  end
+
+  sal_tracker_issue #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_issue (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_admit_valid       (i_admit_valid),
+      .i_admit_fire        (admit_fire),
+      .i_admit_failed      (admit_failed),
+      .i_admit_head        (admit_head),
+      .i_admit_id_start_ok (admit_id_start_ok),
+      .i_admit_tracker     (o_admit_tracker),
+      .i_admit_line        (admit_line),
+      .i_admit_opcode      (i_admit.opcode),
+      .i_admit_port        (i_admit.port),
+      .i_victim_valid      (i_victim_valid),
+      .i_victim_line       (victim_line),
+      .i_pending_valid     (pending_valid),
+      .i_pending_line      (pending_line),
+      .i_head              (head_vector),
+      .i_info              (info),
+      .i_entry_job         (entry_job),
+      .i_entry_mem         (entry_mem),
+      .i_filter_pick_valid (filter_pick_valid),
+      .i_filter_pick       (filter_pick),
+      .i_snoop_pick_valid  (snoop_pick_valid),
+      .i_snoop_pick        (snoop_pick[INDEX_WIDTH-1:0]),
+      .i_mem_pick_valid    (mem_pick_valid),
+      .i_mem_pick          (mem_pick),
+      .o_sf_request_valid  (o_sf_request_valid),
+      .i_sf_request_ready  (i_sf_request_ready),
+      .o_sf_request        (o_sf_request),
+      .o_sf_cancel         (o_sf_cancel),
+      .i_sf_response_valid (i_sf_response_valid),
+      .i_sf_response       (i_sf_response),
+      .o_snoop_job_valid   (o_snoop_job_valid),
+      .i_snoop_job_ready   (i_snoop_job_ready),
+      .o_snoop_job         (o_snoop_job),
+      .o_mem_request_valid (o_mem_request_valid),
+      .i_mem_request_ready (i_mem_request_ready),
+      .o_mem_request       (o_mem_request),
+      .o_filter_load       (filter_load),
+      .o_filter_accept     (filter_scheduled_accept),
+      .o_filter_tracker    (filter_tracker),
+      .o_filter_cancel     (filter_cancel_event),
+      .o_cancel_tracker    (cancel_tracker),
+      .o_speculative_accept(speculative_accept),
+      .o_fast_snoop        (fast_job_take),
+      .o_fast_read         (fast_read_take),
+      .o_snoop_load        (snoop_load),
+      .o_snoop_accept      (snoop_scheduled_accept),
+      .o_snoop_tracker     (snoop_tracker),
+      .o_mem_load          (mem_load),
+      .o_mem_accept        (mem_scheduled_accept),
+      .o_mem_tracker       (mem_tracker)
+  );
+
+  // ==========================================================================
+  // Line clears
+  // ==========================================================================
+
+  // Admissions clear their line at once because W data may follow in the next
+  // cycle. Victims get no data before their snoops, so their clears wait.
+  logic [ NUM_TRACKERS-1:0] clear_lowest;
+  logic [TRACKER_WIDTH-1:0] clear_index;
+  logic                     victim_clear;
+
+  assign clear_lowest = clear_ready & (~clear_ready + 1'b1);
+
+  always_comb begin
+    clear_index = '0;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      if (clear_lowest[entry]) begin
+        clear_index = clear_index | TRACKER_WIDTH'(entry);
+      end
+    end
+  end
+
+  assign victim_clear         = !admit_fire && clear_ready != '0;
+  assign o_line_clear_valid   = admit_fire || victim_clear;
+  assign o_line_clear_tracker = admit_fire ? o_admit_tracker : clear_index;
+
+  // ==========================================================================
+  // R streams
+  // ==========================================================================
+
+  logic             stream_out_valid_r;
+  sal_read_stream_t stream_out_r;
+  logic             stream_accept;
+  logic             stream_load;
+
+  assign stream_accept = stream_out_valid_r && i_stream_ready;
+  assign stream_load   = stream_pick_valid && (!stream_out_valid_r || stream_accept);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_out_valid_r <= 1'b0;
+    end else if (stream_load) begin
+      stream_out_valid_r <= 1'b1;
+    end else if (stream_accept) begin
+      stream_out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stream_load) begin
+      stream_out_r <= entry_stream[stream_pick[INDEX_WIDTH-1:0]];
+    end
+  end
+
+  assign o_stream_valid = stream_out_valid_r;
+  assign o_stream       = stream_out_r;
+  assign o_stream_final = final_vector;
+
+  // ==========================================================================
+  // B responses and acknowledges
+  // ==========================================================================
+
+  logic [   NUM_PORTS-1:0]                     b_sent;
+  logic [   NUM_PORTS-1:0][ TRACKER_WIDTH-1:0] b_sent_tracker;
+  logic [NUM_CLUSTERS-1:0]                     rack;
+  logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_head;
+  logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_tail;
+  logic [NUM_CLUSTERS-1:0]                     wack;
+  logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_head;
+  logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_tail;
+
+  sal_tracker_ack #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_ack (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_pick_valid     (b_pick_valid),
+      .i_pick_port      (info[b_pick[INDEX_WIDTH-1:0]].port),
+      .i_pick_tracker   (b_pick),
+      .i_pick_b         (entry_b[b_pick[INDEX_WIDTH-1:0]]),
+      .o_port_free      (b_port_free),
+      .o_b_valid        (o_b_valid),
+      .i_b_ready        (i_b_ready),
+      .o_b              (o_b),
+      .o_b_sent         (b_sent),
+      .o_b_sent_tracker (b_sent_tracker),
+      .i_mbd_b_valid    (i_mbd_b_valid),
+      .o_mbd_b_ready    (o_mbd_b_ready),
+      .i_mbd_b          (i_mbd_b),
+      .i_read_done_valid(i_read_done_valid[NUM_CLUSTERS-1:0]),
+      .i_rack           (i_rack),
+      .i_wack           (i_wack),
+      .o_rack_tail      (rack_tail),
+      .o_wack_tail      (wack_tail),
+      .o_rack           (rack),
+      .o_rack_head      (rack_head),
+      .o_wack           (wack),
+      .o_wack_head      (wack_head),
+      .o_error_valid    (o_error_valid),
+      .o_error          (o_error)
+  );
+
+  // ==========================================================================
+  // Trackers
+  // ==========================================================================
+
+  for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_entry
+    localparam logic [TRACKER_WIDTH-1:0] SELF = TRACKER_WIDTH'(entry);
+
+    logic                                   allocate_admit;
+    logic                                   allocate_victim;
+    sal_tracker_info_t                      allocate_info;
+    logic                                   lose_tail_entry;
+    logic                                   lose_id_tail;
+    logic                                   place_self;
+    logic                                   place_head;
+    logic                                   place_tail;
+    logic              [ TRACKER_WIDTH-1:0] place_prev;
+    logic                                   demote_entry;
+    logic                                   relink_entry;
+    logic              [ TRACKER_WIDTH-1:0] new_prev;
+    logic                                   filter_pick_entry;
+    logic                                   filter_accept_entry;
+    logic                                   filter_cancel_entry;
+    logic                                   filter_response_entry;
+    sal_sf_response_t                       filter_response_data;
+    logic                                   fast_snoop_entry;
+    logic                                   fast_read_entry;
+    logic                                   clear_done_entry;
+    logic                                   snoop_pick_entry;
+    logic                                   snoop_issue_entry;
+    logic                                   snoop_done_entry;
+    logic                                   mem_pick_entry;
+    logic                                   mem_issue_entry;
+    logic                                   mem_read_done_entry;
+    logic                                   mem_write_posted_entry;
+    logic                                   mem_write_done_entry;
+    logic                                   mem_error_entry;
+    logic                                   w_done_entry;
+    logic                                   stream_pick_entry;
+    logic                                   stream_issue_entry;
+    logic                                   read_last_entry;
+    logic                                   b_pick_entry;
+    logic                                   b_sent_entry;
+    logic                                   ack_entry;
+    logic              [SEQUENCE_WIDTH-1:0] ack_sequence;
+
+    // Allocation
+    always_comb begin
+      allocate_admit  = admit_fire && o_admit_tracker == SELF;
+      allocate_victim = 1'b0;
+      allocate_info   = admit_info;
+      for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
+        if (i_victim_valid[bank] && victim_tracker[bank] == SELF) begin
+          allocate_victim = 1'b1;
+          allocate_info   = victim_info[bank];
+        end
+      end
+    end
+
+    assign allocate[entry] = allocate_admit || allocate_victim;
+
+    // Links
+    always_comb begin
+      lose_tail_entry = admit_fire && admit_prev_valid && admit_prev == SELF;
+      lose_id_tail    = admit_fire && admit_id_pred_valid && admit_id_pred == SELF;
+      place_self      = placed != '0 && placed_tracker == SELF;
+      place_head      = placed_head;
+      place_tail      = placed_tail;
+      place_prev      = placed_prev;
+      demote_entry    = demote && head_tracker == SELF;
+      relink_entry    = relink && relink_tracker == SELF;
+      new_prev        = placed_tracker;
+      if (lose_tail && head_tracker == SELF) begin
+        lose_tail_entry = 1'b1;
+      end
+    end
+
+    // Filter, snoop and memory events
+    always_comb begin
+      filter_pick_entry      = 1'b0;
+      filter_accept_entry    = 1'b0;
+      filter_cancel_entry    = 1'b0;
+      filter_response_entry  = 1'b0;
+      filter_response_data   = i_sf_response[0];
+      fast_snoop_entry       = 1'b0;
+      fast_read_entry        = 1'b0;
+      mem_pick_entry         = 1'b0;
+      mem_issue_entry        = 1'b0;
+      mem_read_done_entry    = 1'b0;
+      mem_write_posted_entry = 1'b0;
+      mem_write_done_entry   = 1'b0;
+      mem_error_entry        = 1'b0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (filter_load[bank] && filter_pick[bank] == SELF) begin
+          filter_pick_entry = 1'b1;
+        end
+        if (filter_scheduled_accept[bank] && filter_tracker[bank] == SELF) begin
+          filter_accept_entry = 1'b1;
+        end
+        if (filter_cancel_event[bank] && cancel_tracker[bank] == SELF) begin
+          filter_cancel_entry = 1'b1;
+        end
+        if (i_sf_response_valid[bank] && i_sf_response[bank].tracker == SELF) begin
+          filter_response_entry = 1'b1;
+          filter_response_data  = i_sf_response[bank];
+          fast_snoop_entry      = fast_job_take[bank];
+          fast_read_entry       = fast_read_take[bank];
+        end
+        if (mem_load[bank] && mem_pick[bank] == SELF) begin
+          mem_pick_entry = 1'b1;
+        end
+        if (mem_scheduled_accept[bank] && mem_tracker[bank] == SELF) begin
+          mem_issue_entry = 1'b1;
+        end
+        if (i_mem_read_done_valid[bank] && i_mem_read_done[bank].tracker == SELF) begin
+          mem_read_done_entry = 1'b1;
+          mem_error_entry     = mem_error_entry || i_mem_read_done[bank].error;
+        end
+        if (i_mem_write_posted_valid[bank] && i_mem_write_posted[bank].tracker == SELF) begin
+          mem_write_posted_entry = 1'b1;
+        end
+        if (i_mem_write_done_valid[bank] && i_mem_write_done[bank].tracker == SELF) begin
+          mem_write_done_entry = 1'b1;
+          mem_error_entry      = mem_error_entry || i_mem_write_done[bank].error;
+        end
+      end
+    end
+
+    assign clear_done_entry   = victim_clear && clear_index == SELF;
+    assign snoop_pick_entry   = snoop_load && snoop_pick == SELF;
+    assign snoop_issue_entry  = snoop_scheduled_accept && snoop_tracker == SELF;
+    assign snoop_done_entry   = i_snoop_done_valid && i_snoop_done.tracker == SELF;
+    assign stream_pick_entry  = stream_load && stream_pick == SELF;
+    assign stream_issue_entry = stream_accept && stream_out_r.tracker == SELF;
+    assign b_pick_entry       = b_pick_valid && b_pick == SELF;
+
+    // Port and cluster events
+    always_comb begin
+      w_done_entry    = 1'b0;
+      read_last_entry = 1'b0;
+      b_sent_entry    = 1'b0;
+      ack_entry       = 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (i_write_done_valid[port] && i_write_done_tracker[port] == SELF) begin
+          w_done_entry = 1'b1;
+        end
+        if (i_read_done_valid[port] && i_read_done[port].from_tracker &&
+            i_read_done[port].tracker == SELF) begin
+          read_last_entry = 1'b1;
+        end
+        if (b_sent[port] && b_sent_tracker[port] == SELF) begin
+          b_sent_entry = 1'b1;
+        end
+      end
+      ack_sequence = '0;
+      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+        if (32'(info[entry].port) == cluster) begin
+          ack_sequence = info[entry].is_write ? wack_tail[cluster] : rack_tail[cluster];
+          if (ack_wait[entry] && info[entry].is_write && wack[cluster] &&
+              ack_order[entry] == wack_head[cluster]) begin
+            ack_entry = 1'b1;
+          end
+          if (ack_wait[entry] && !info[entry].is_write && rack[cluster] &&
+              ack_order[entry] == rack_head[cluster]) begin
+            ack_entry = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign started_now[entry] = view[entry].started || snoop_issue_entry || mem_issue_entry;
+
+    sal_tracker_entry #(
+        .NUM_CLUSTERS(NUM_CLUSTERS),
+        .NUM_TRACKERS(NUM_TRACKERS),
+        .INDEX       (entry)
+    ) u_entry (
+        .i_clk                   (i_clk),
+        .i_rst_n                 (i_rst_n),
+        .i_allocate              (allocate[entry]),
+        .i_allocate_info         (allocate_info),
+        .i_allocate_victim       (allocate_victim),
+        .i_allocate_failed       (!allocate_victim && admit_failed),
+        .i_allocate_head         (!allocate_victim && admit_head),
+        .i_allocate_prev         (admit_prev),
+        .i_allocate_id_pred_valid(!allocate_victim && admit_id_pred_valid),
+        .i_allocate_id_pred      (admit_id_pred[INDEX_WIDTH-1:0]),
+        .i_allocate_filter_busy  (allocate_admit && speculative_accept[admit_bank]),
+        .i_lose_tail             (lose_tail_entry),
+        .i_lose_id_tail          (lose_id_tail),
+        .i_place_self            (place_self),
+        .i_place_head            (place_head),
+        .i_place_tail            (place_tail),
+        .i_place_prev            (place_prev),
+        .i_demote                (demote_entry),
+        .i_relink                (relink_entry),
+        .i_new_prev              (new_prev),
+        .i_release_vector        (release_vector),
+        .i_started_vector        (started_vector),
+        .i_issued_vector         (issued_vector),
+        .i_filter_pick           (filter_pick_entry),
+        .i_filter_accept         (filter_accept_entry),
+        .i_filter_cancel         (filter_cancel_entry),
+        .i_filter_response       (filter_response_entry),
+        .i_filter_response_data  (filter_response_data),
+        .i_claim_budget          (claim_budget),
+        .i_fast_snoop            (fast_snoop_entry),
+        .i_fast_read             (fast_read_entry),
+        .i_clear_done            (clear_done_entry),
+        .i_snoop_pick            (snoop_pick_entry),
+        .i_snoop_issue           (snoop_issue_entry),
+        .i_snoop_done            (snoop_done_entry),
+        .i_snoop_data_seen       (i_snoop_done.data_seen),
+        .i_snoop_pass_dirty      (i_snoop_done.pass_dirty_seen),
+        .i_snoop_error           (i_snoop_done.error_seen),
+        .i_mem_pick              (mem_pick_entry),
+        .i_mem_issue             (mem_issue_entry),
+        .i_mem_read_done         (mem_read_done_entry),
+        .i_mem_write_posted      (mem_write_posted_entry),
+        .i_mem_write_done        (mem_write_done_entry),
+        .i_mem_error             (mem_error_entry),
+        .i_w_done                (w_done_entry),
+        .i_stream_pick           (stream_pick_entry),
+        .i_stream_issue          (stream_issue_entry),
+        .i_read_last             (read_last_entry),
+        .i_b_pick                (b_pick_entry),
+        .i_b_sent                (b_sent_entry),
+        .i_ack                   (ack_entry),
+        .i_ack_sequence          (ack_sequence),
+        .o_view                  (view[entry]),
+        .o_info                  (info[entry]),
+        .o_prev                  (prev[entry]),
+        .o_filter_ready          (filter_ready[entry]),
+        .o_snoop_ready           (snoop_ready[entry]),
+        .o_mem_ready             (mem_ready[entry]),
+        .o_clear_ready           (clear_ready[entry]),
+        .o_stream_ready          (stream_ready[entry]),
+        .o_b_ready               (b_ready[entry]),
+        .o_snoop_job             (entry_job[entry]),
+        .o_mem_request           (entry_mem[entry]),
+        .o_stream                (entry_stream[entry]),
+        .o_b                     (entry_b[entry]),
+        .o_release               (release_vector[entry]),
+        .o_free                  (free_vector[entry]),
+        .o_final                 (final_vector[entry]),
+        .o_ack_wait              (ack_wait[entry]),
+        .o_ack_sequence          (ack_order[entry])
+    );
+  end
+
+  // ==========================================================================
+  // Port and cluster status
+  // ==========================================================================
+
+  always_comb begin
+    o_port_release = '0;
+    o_cluster_busy = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+        o_port_pending[port][entry] = view[entry].valid && !view[entry].victim &&
+                                      32'(info[entry].port) == port &&
+                                      !view[entry].response_done;
+        if (free_vector[entry] && !view[entry].victim && 32'(info[entry].port) == port) begin
+          o_port_release[port] = 1'b1;
+        end
+      end
+    end
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+        if (view[entry].valid && !view[entry].victim && 32'(info[entry].port) == cluster) begin
+          o_cluster_busy[cluster] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stream_valid && !i_stream_ready |=> o_stream_valid && $stable(
+      o_stream
+  ))
+  else $error("sal_tracker_table: stream changed before it was taken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_fire && !admit_failed && !is_writeback_op(
+      i_admit.opcode
+  ) |-> int'(o_free_count) > NUM_RESERVED)
+  else $error("sal_tracker_table: request admitted into the reserved trackers");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_fire |-> int'(o_free_count) > NUM_VICTIM_RESERVED)
+  else $error("sal_tracker_table: request admitted into the victim-only trackers");
+
+  // At most one active tracker per line. The pairwise check is kept to the
+  // small configurations because it grows with the square of the trackers.
+  for (
+      genvar first = 0; first < (NUM_TRACKERS <= 16 ? NUM_TRACKERS : 0); first++
+  ) begin : g_line_check
+    for (genvar second = first + 1; second < NUM_TRACKERS; second++) begin : g_pair
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        view[first].valid && view[first].in_queue && view[first].head &&
+        view[second].valid && view[second].in_queue && view[second].head |->
+          info[first].line != info[second].line)
+      else $error("sal_tracker_table: trackers %0d and %0d both head one line", first, second);
+    end
+  end
+
+  // No final response before collation
+  for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_final_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_done_valid[info[entry].port[PORT_INDEX_WIDTH-1:0]] &&
+      i_read_done[info[entry].port[PORT_INDEX_WIDTH-1:0]].from_tracker &&
+      i_read_done[info[entry].port[PORT_INDEX_WIDTH-1:0]].tracker == TRACKER_WIDTH'(entry) |->
+        final_vector[entry])
+    else $error("sal_tracker_table: R last of tracker %0d before collation", entry);
+  end
+`endif
+
+endmodule
