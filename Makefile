@@ -69,7 +69,7 @@ elab:
 # Simulation
 # ============================================================================
 
-VERILATOR_SIM := verilator --binary --quiet-build --quiet-stats --timing --assert -j 2 \
+VERILATOR_SIM := verilator --binary --quiet-build --quiet-stats --timing --assert -j $(JOBS) \
                  --x-initial unique --x-assign unique --top-module sal_tb \
                  -Mdir $(SIM_DIR) -o Vsal_tb $(WAIVERS) -f $(TB_LIST)
 

@@ -449,8 +449,18 @@ module sal_mem_port
   logic                      b_error;
   logic                      b_taken;
 
-  assign o_b_ready = 1'b1;
-  assign b_taken   = i_b_valid;
+  logic                      active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign o_b_ready = active_r;
+  assign b_taken   = i_b_valid && active_r;
   assign b_id      = i_b.id[WRITE_ID_WIDTH-1:0];
   assign b_error   = i_b.resp != RESP_OKAY && i_b.resp != RESP_EXOKAY;
 

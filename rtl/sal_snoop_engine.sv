@@ -132,7 +132,20 @@ module sal_snoop_engine
   logic          [NUM_CLUSTERS-1:0] unexpected_cd;
   logic          [NUM_CLUSTERS-1:0] snoop_error;
 
-  assign o_cr_ready = '1;
+  // CR is always taken once out of reset (a drained cluster included)
+  logic                    active_r;
+  logic [NUM_CLUSTERS-1:0] cr_taken;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign o_cr_ready = {NUM_CLUSTERS{active_r}};
+  assign cr_taken   = i_cr_valid & o_cr_ready;
 
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster
 
@@ -266,14 +279,14 @@ module sal_snoop_engine
         .o_ready(flight_ready),
         .i_data (flight_push_entry),
         .o_valid(flight_valid),
-        .i_ready(i_cr_valid[cluster]),
+        .i_ready(cr_taken[cluster]),
         .o_data (flight_head),
         .o_count(flight_count)
     );
 
-    assign response_valid[cluster] = i_cr_valid[cluster] && flight_valid;
+    assign response_valid[cluster] = cr_taken[cluster] && flight_valid;
     assign response_entry[cluster] = flight_head;
-    assign unexpected_cr[cluster]  = i_cr_valid[cluster] && !flight_valid;
+    assign unexpected_cr[cluster]  = cr_taken[cluster] && !flight_valid;
     assign snoop_error[cluster]    = response_valid[cluster] && i_cr[cluster].resp.error;
 
     // ------------------------------------------------------------------------

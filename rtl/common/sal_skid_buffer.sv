@@ -19,6 +19,7 @@ module sal_skid_buffer #(
   // State
   // ==========================================================================
 
+  logic active_r;
   logic output_valid_r;
   T     output_data_r;
   logic skid_valid_r;
@@ -27,23 +28,27 @@ module sal_skid_buffer #(
   logic pop;
   logic load_output;
 
-  assign o_ready     = !skid_valid_r;
+  assign o_ready     = active_r && !skid_valid_r;
   assign o_valid     = output_valid_r;
   assign o_data      = output_data_r;
 
-  assign push        = i_valid && !skid_valid_r;
+  assign push        = i_valid && o_ready;
   assign pop         = output_valid_r && i_ready;
   assign load_output = !output_valid_r || pop;
 
   // ==========================================================================
   // Valid flags
+
+  // READY stays low through reset and rises on the first edge after it
   // ==========================================================================
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      active_r       <= 1'b0;
       output_valid_r <= 1'b0;
       skid_valid_r   <= 1'b0;
     end else begin
+      active_r <= 1'b1;
       if (load_output) begin
         output_valid_r <= skid_valid_r || push;
       end
