@@ -1,0 +1,7 @@
+-f rtl/sal_home_node.f
++incdir+dv/tb
+dv/tb/sal_tb_if.sv
+dv/tb/sal_tb_pkg.sv
+dv/tests/sal_test_pkg.sv
+dv/tb/sal_tb.sv
+dv/tb/sal_tb_exit.cpp

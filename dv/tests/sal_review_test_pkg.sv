@@ -1,0 +1,1056 @@
+// ============================================================================
+// sal_review_test_pkg.sv : directed tests for the design review cases
+// ============================================================================
+
+package sal_review_test_pkg;
+  import sal_pkg::*;
+  import sal_tb_pkg::*;
+  import sal_test_pkg::*;
+
+  // ==========================================================================
+  // Full-size configuration
+  // ==========================================================================
+
+  localparam int NUM_TRACKERS        = 64;
+  localparam int NUM_RESERVED        = 8;
+  localparam int NUM_VICTIM_RESERVED = 2;
+  localparam int SF_SETS             = 2048;
+  localparam int SF_WAYS             = 16;
+  localparam int MEM_WRITE_IDS       = 16;
+  localparam int IO_LINE_LIMIT       = 2;
+
+  // ==========================================================================
+  // Progress bounds
+  // ==========================================================================
+
+  // Terms of the Salado-HN Interface Specification, sections 6.2 and 6.3,
+  // with memory and snoops answering within 32 cycles.
+  localparam int ADMISSION_WAIT      = 30;
+  localparam int MEMORY_LATENCY      = 32;
+  localparam int ACK_DELAY           = 4;
+  localparam int MISS_LATENCY        = 6;
+  localparam int BOUND_ADMITTED      = 1830;
+  localparam int BOUND_HELD          = 3450;
+
+  // ==========================================================================
+  // Small helpers
+  // ==========================================================================
+
+  localparam bit [7:0] SYNC_ID = 8'h20;
+
+  typedef enum int {
+    HOLD_WRITE_IDS,
+    HOLD_W_READY
+  } memory_hold_e;
+
+  typedef enum int {
+    CLEAR_AFTER_RESPONSE,
+    CLEAR_BEFORE_FORWARD,
+    CLEAR_AFTER_FORWARD
+  } clear_point_e;
+
+  function automatic line_t set_line(int set, int tag);
+    return line_t'(longint'(tag) * SF_SETS + longint'(set));
+  endfunction
+
+  function automatic int io_port(int io);
+    return NUM_CLUSTERS + io;
+  endfunction
+
+  function automatic sal_tb_request new_request(int port, sal_opcode_e opcode, line_t line,
+                                                bit [7:0] id, int first_beat = 0,
+                                                int last_beat = BEATS_PER_LINE - 1);
+    sal_tb_request request = new(port, opcode, line, first_beat, last_beat);
+    request.id = id;
+    return request;
+  endfunction
+
+  // Evict or write back whatever the cluster still holds of the line
+  task automatic give_back(sal_tb_env env, int cluster, line_t line);
+    cache_state_e state = env.cluster[cluster].state_of(line);
+    sal_opcode_e  opcode = is_dirty_state(state) ? OP_WRITE_BACK : OP_EVICT;
+    if (state != STATE_I) env.transact(env.cluster[cluster].make_request(opcode, line));
+  endtask
+
+  function automatic void check_timeout(longint start_edge, int limit, string what);
+    if (current_edge - start_edge > longint'(limit))
+      tb_fail($sformatf("%s within %0d cycles", what, limit));
+  endfunction
+
+  function automatic void expect_data(sal_tb_request request, line_data_t expected, string what);
+    for (int beat = request.first_beat; beat <= request.last_beat; beat++)
+    if (beat_of(request.read_data, beat) != beat_of(expected, beat)) begin
+      tb_note($sformatf(
+              "beat %0d got 0x%h expected 0x%h",
+              beat,
+              beat_of(
+                  request.read_data, beat
+              ),
+              beat_of(
+                  expected, beat
+              )
+              ));
+      tb_fail($sformatf("%s: %s returned the wrong data", what, request.describe()));
+    end
+  endfunction
+
+  function automatic sal_tb_mem_read find_memory_read(sal_tb_env env, line_t line, int from);
+    for (int index = from; index < env.memory.read_log.size(); index++)
+    if (env.memory.read_log[index].line == line) return env.memory.read_log[index];
+    return null;
+  endfunction
+
+  function automatic sal_tb_snoop find_snoop_op(sal_tb_env env, int cluster, sal_snoop_op_e op,
+                                                int from);
+    for (int index = from; index < env.cluster[cluster].snoop_log.size(); index++)
+    if (env.cluster[cluster].snoop_log[index].op == op) return env.cluster[cluster].snoop_log[index];
+    return null;
+  endfunction
+
+  task automatic wait_issued(sal_tb_env env, sal_tb_request request, int limit = 5000);
+    longint start_edge = current_edge;
+    while (!request.issued) begin
+      env.wait_edges(1);
+      check_timeout(start_edge, limit, $sformatf("%s not accepted", request.describe()));
+    end
+  endtask
+
+  task automatic wait_answered(sal_tb_env env, int cluster, line_t line, int from,
+                               output sal_tb_snoop snoop);
+    longint start_edge = current_edge;
+    snoop = null;
+    while (snoop == null || !snoop.answered) begin
+      env.wait_edges(1);
+      snoop = find_snoop(env, cluster, line, from);
+      check_timeout(start_edge, 3000, $sformatf("C%0d answered no snoop to line 0x%0h", cluster,
+                                                line));
+    end
+  endtask
+
+  // ==========================================================================
+  // Posted write before line release (rule R1)
+  // ==========================================================================
+
+  // Every write ID of one memory port is taken by a WriteNoSnoop from IO2
+  // whose B is held, so the next write to that port cannot be issued.
+  task automatic occupy_write_ids(sal_tb_env env, int mem_port, output sal_tb_request writes[$]);
+    longint start_edge;
+
+    writes.delete();
+    env.memory.b_valid_percent = 0;
+    for (int index = 0; index < MEM_WRITE_IDS; index++) begin
+      line_t         line = 34'h0_A100 + line_t'(2 * index + mem_port);
+      sal_tb_request request = new_request(io_port(2), OP_WRITE_NO_SNOOP, line, 8'(index));
+      request.write_data   = env.io[2].rng.line_data();
+      request.write_strobe = '1;
+      env.io[2].submit(request);
+      writes.push_back(request);
+    end
+
+    start_edge = current_edge;
+    while (env.memory.responses[mem_port].size() < MEM_WRITE_IDS) begin
+      env.wait_edges(1);
+      check_timeout(start_edge, 3000, $sformatf(
+                    "memory port %0d did not take %0d writes", mem_port, MEM_WRITE_IDS));
+    end
+  endtask
+
+  task automatic release_memory(sal_tb_env env);
+    env.memory.b_valid_percent = 100;
+    env.memory.w_ready_percent = 100;
+  endtask
+
+  // C0 holds the line dirty. A first read takes the dirty data without
+  // taking ownership, so the home owes a posted write that the memory port
+  // cannot take yet. A ReadOnce from IO1 follows and no cache supplies data.
+  task automatic posted_write_case(sal_tb_env env, line_t line, memory_hold_e hold,
+                                   int first_port);
+    sal_tb_request blockers  [$];
+    sal_tb_request first;
+    sal_tb_request second;
+    sal_tb_snoop   snoop;
+    line_data_t    dirty;
+    longint        start_edge;
+    int            log_start;
+    int            reads_before;
+    int            hold_cycles = 400;
+
+    env.cluster[0].policy             = SNOOP_POLICY_PASS;
+    env.cluster[0].clean_data_percent = 70;
+    make_unique(env, 0, line, 1'b1);
+    dirty = env.cluster[0].data_of(line);
+
+    if (hold == HOLD_WRITE_IDS) occupy_write_ids(env, int'(line[0]), blockers);
+    else env.memory.w_ready_percent = 0;
+
+    // First read, answered with PassDirty
+    log_start = env.cluster[0].snoop_log.size();
+    if (first_port < NUM_CLUSTERS) first = env.cluster[first_port].make_request(OP_READ_CLEAN, line);
+    else first = new_request(first_port, OP_READ_ONCE, line, 8'h1);
+    env.port[first_port].submit(first);
+    wait_answered(env, 0, line, log_start, snoop);
+    if (!snoop.resp.pass_dirty) tb_fail("C0 kept its dirty line, so no posted write was owed");
+
+    // From here no cache returns clean data
+    env.cluster[0].policy             = SNOOP_POLICY_RANDOM;
+    env.cluster[0].clean_data_percent = 0;
+
+    start_edge = current_edge;
+    while (!(first.done && (first_port >= NUM_CLUSTERS || first.acked)) &&
+           current_edge - start_edge < hold_cycles)
+    env.wait_edges(1);
+
+    // Second read while the posted write is still held
+    reads_before = memory_reads_of(env, line);
+    second       = new_request(io_port(1), OP_READ_ONCE, line, 8'h2);
+    env.io[1].submit(second);
+    env.wait_edges(hold_cycles);
+    tb_note($sformatf(
+            "%s hold: first read %s, second read %s after %0d cycles",
+            hold.name(),
+            first.done ? "answered" : "waiting",
+            second.done ? "answered" : "waiting",
+            hold_cycles
+            ));
+
+    release_memory(env);
+    env.wait_acked(first);
+    env.wait_done(second);
+    foreach (blockers[index]) env.wait_done(blockers[index]);
+
+    expect_data(first, dirty, "first read of the dirty line");
+    expect_data(second, dirty, "read behind the posted write");
+    tb_note($sformatf(
+            "%s answered %0d cycles after issue, %0d memory reads of the line",
+            second.describe(),
+            second.done_edge - second.issue_edge,
+            memory_reads_of(
+                env, line
+            ) - reads_before
+            ));
+
+    env.wait_idle();
+    if (dirty_owners(env, line) == 0 && env.memory.peek(line) != dirty)
+      tb_fail($sformatf("the dirty data of line 0x%0h never reached memory", line));
+  endtask
+
+  task automatic test_posted_write_before_release(sal_tb_env env);
+    env.cluster[1].policy             = SNOOP_POLICY_RANDOM;
+    env.cluster[1].clean_data_percent = 0;
+    start(env);
+
+    posted_write_case(env, 34'h0_A001, HOLD_WRITE_IDS, io_port(0));
+    posted_write_case(env, 34'h0_A002, HOLD_W_READY, io_port(0));
+    posted_write_case(env, 34'h0_A003, HOLD_WRITE_IDS, 1);
+    posted_write_case(env, 34'h0_A004, HOLD_W_READY, 1);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // WriteUnique that keeps the writer's copy (rule R2)
+  // ==========================================================================
+
+  // The cluster model drops its copy on WriteUnique. The ACE state model also
+  // lets a SharedClean writer keep it with the written bytes merged in, which
+  // is done here by hand once the write has completed.
+  task automatic write_keeping_copy(sal_tb_env env, int cluster, line_t line,
+                                    sal_opcode_e opcode);
+    sal_tb_cache_line record = env.cluster[cluster].line_record(line);
+    line_data_t       original = record.data;
+    sal_tb_request    request;
+
+    if (record.state != STATE_SC)
+      tb_fail($sformatf("C%0d holds line 0x%0h in %s before %s", cluster, line, state_name(
+                        record.state), opcode.name()));
+    request = env.cluster[cluster].make_request(opcode, line);
+    env.transact(request);
+
+    record.data  = merge_bytes(original, request.write_data, request.write_strobe);
+    record.state = STATE_SC;
+    env.ref_model.check_owners(line, $sformatf("C%0d keeping its copy", cluster));
+    if (record.data != env.ref_model.value(line))
+      tb_fail($sformatf("line 0x%0h after %s differs from the writer's merged copy", line,
+                        request.describe()));
+  endtask
+
+  task automatic unique_after_write(sal_tb_env env, int keeper, int reader, line_t line);
+    sal_tb_request request;
+    sal_tb_snoop   snoop;
+    int            log_start = env.cluster[keeper].snoop_log.size();
+
+    request = env.cluster[reader].make_request(OP_READ_UNIQUE, line);
+    env.transact(request);
+    snoop = find_snoop(env, keeper, line, log_start);
+    if (snoop == null)
+      tb_fail($sformatf(
+              "C%0d kept its copy of line 0x%0h and was not snooped by %s",
+              keeper,
+              line,
+              request.describe()
+              ));
+    if (snoop.op != SNP_READ_UNIQUE)
+      tb_fail($sformatf("C%0d got %s for %s", keeper, snoop.op.name(), request.describe()));
+    if (snoop.cr_edge < 0 || snoop.cr_edge >= request.done_edge)
+      tb_fail($sformatf("%s completed before C%0d answered its snoop", request.describe(), keeper));
+    expect_state(env, keeper, line, STATE_I);
+    expect_resp(request, 1'b0, 1'b0);
+
+    // The new owner writes and the old holder reads it back
+    env.cluster[reader].store(line, env.cluster[reader].rng.line_data(), '1);
+    read_shared(env, keeper, line, request);
+  endtask
+
+  task automatic test_writeunique_keeps_copy(sal_tb_env env);
+    line_t         shared_line = 34'h0_B000;
+    line_t         sole_line = 34'h0_B001;
+    sal_tb_request request;
+
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
+    env.cluster[cluster].policy = SNOOP_POLICY_KEEP;
+    start(env);
+
+    // WriteUnique with a second sharer
+    read_shared(env, 1, shared_line, request);
+    read_shared(env, 0, shared_line, request);
+    write_keeping_copy(env, 0, shared_line, OP_WRITE_UNIQUE);
+    unique_after_write(env, 0, 1, shared_line);
+
+    // WriteLineUnique by the only marked holder
+    read_shared(env, 0, sole_line, request);
+    read_shared(env, 1, sole_line, request);
+    env.transact(env.cluster[1].make_request(OP_EVICT, sole_line));
+    write_keeping_copy(env, 0, sole_line, OP_WRITE_LINE_UNIQUE);
+    unique_after_write(env, 0, 2, sole_line);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Same-ID reads that need filter victims (rule R3)
+  // ==========================================================================
+
+  task automatic test_same_id_victim(sal_tb_env env);
+    int            set = 11'h2A5;
+    int            read_count = NUM_TRACKERS - NUM_RESERVED - 1;
+    line_t         lines         [$];
+    sal_tb_request requests      [$];
+    sal_tb_request blocker;
+    int            victims = 0;
+
+    for (int index = 0; index < read_count; index++) lines.push_back(set_line(set, index + 1));
+    env.cluster[1].ack_delay_min = 300;
+    env.cluster[1].ack_delay_max = 300;
+    start(env);
+
+    // C1 holds the first line until a late RACK
+    blocker = env.cluster[1].make_request(OP_READ_UNIQUE, lines[0]);
+    env.cluster[1].submit(blocker);
+    wait_issued(env, blocker);
+    env.wait_edges(4);
+
+    // One ID, the oldest read queued behind C1, the rest overfilling the set
+    foreach (lines[index]) begin
+      sal_tb_request request = env.cluster[0].make_request(OP_READ_SHARED, lines[index]);
+      request.id = 8'h5;
+      env.cluster[0].submit(request);
+      requests.push_back(request);
+    end
+    foreach (requests[index]) env.wait_acked(requests[index], 40000);
+    env.wait_acked(blocker);
+
+    for (int index = 1; index < requests.size(); index++)
+    if (requests[index].first_response_edge <= requests[index-1].done_edge)
+      tb_fail($sformatf(
+              "%s answered before the end of %s",
+              requests[index].describe(),
+              requests[index-1].describe()
+              ));
+
+    for (int cluster = 0; cluster < 2; cluster++)
+    foreach (env.cluster[cluster].snoop_log[index]) begin
+      sal_tb_snoop snoop = env.cluster[cluster].snoop_log[index];
+      if (snoop.op == SNP_CLEAN_INVALID && snoop.line[10:0] == 11'(set)) victims++;
+    end
+    $display("SAME_ID_VICTIM reads=%0d victim_snoops=%0d last_response=%0d", requests.size(),
+             victims, requests[$].done_edge - requests[0].issue_edge);
+    if (victims == 0) tb_fail("no filter victim was made, so the case was not reached");
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // WriteBack flood and an I/O read waiting for a tracker (rule R4)
+  // ==========================================================================
+
+  // Once the ReadOnce waits, no further writeback is admitted, so it waits at
+  // most for the writebacks already holding trackers to drain. Their W beats
+  // take (NUM_TRACKERS - NUM_VICTIM_RESERVED) x 4 / 2 cycles on the two
+  // memory ports, followed by one write latency, the acknowledge, the
+  // admission term and the miss latency up to the memory AR.
+  task automatic test_writeback_flood(sal_tb_env env);
+    int            lines_per_cluster = 96;
+    int            start_delay = 150;
+    int            drain = (NUM_TRACKERS - NUM_VICTIM_RESERVED) * BEATS_PER_LINE / NUM_MEM_PORTS;
+    int            bound = ADMISSION_WAIT + drain + MEMORY_LATENCY + ACK_DELAY + MISS_LATENCY;
+    line_t         probe_line = 34'h2_0000;
+    sal_tb_request fills          [$];
+    sal_tb_request backs          [$];
+    sal_tb_request probe;
+    sal_tb_mem_read probe_read;
+    longint        flood_start;
+    longint        flood_end = 0;
+    longint        wait_cycles;
+    int            held = 0;
+
+    env.memory.fast = 1'b1;
+    start(env);
+
+    // Every cluster owns its lines dirty
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
+    for (int index = 0; index < lines_per_cluster; index++) begin
+      line_t line = 34'h1_0000 + line_t'(cluster * 'h1000 + index);
+      sal_tb_request request = env.cluster[cluster].make_request(OP_READ_UNIQUE, line);
+      env.cluster[cluster].submit(request);
+      fills.push_back(request);
+    end
+    foreach (fills[index]) env.wait_acked(fills[index]);
+    foreach (fills[index])
+    env.cluster[fills[index].port].store(fills[index].line,
+                                         env.cluster[fills[index].port].rng.line_data(), '1);
+
+    // Flood, then the ReadOnce once the trackers are full
+    foreach (fills[index]) begin
+      sal_tb_request request = env.cluster[fills[index].port].make_request(
+          OP_WRITE_BACK, fills[index].line);
+      env.cluster[request.port].submit(request);
+      backs.push_back(request);
+    end
+    flood_start = current_edge;
+    env.wait_edges(start_delay);
+    foreach (backs[index]) if (backs[index].issued && !backs[index].done) held++;
+    probe = new_request(io_port(0), OP_READ_ONCE, probe_line, 8'h3);
+    env.io[0].submit(probe);
+    env.wait_done(probe);
+
+    foreach (backs[index]) begin
+      env.wait_acked(backs[index]);
+      if (backs[index].done_edge > flood_end) flood_end = backs[index].done_edge;
+    end
+    probe_read = find_memory_read(env, probe_line, 0);
+    if (probe_read == null) tb_fail("the ReadOnce never read memory");
+    wait_cycles = probe_read.valid_edge - probe.addr_valid_edge;
+
+    $display("WRITEBACK_FLOOD readonce_wait=%0d bound=%0d flood=%0d left_after_admission=%0d held=%0d",
+             wait_cycles, bound, flood_end - flood_start, flood_end - probe_read.valid_edge, held);
+    if (held < NUM_TRACKERS - NUM_RESERVED)
+      tb_fail($sformatf("only %0d writebacks held when the ReadOnce came, the trackers were not full",
+                        held));
+    if (wait_cycles > longint'(bound))
+      tb_fail($sformatf("the ReadOnce waited %0d cycles for admission, above %0d", wait_cycles,
+                        bound));
+    if (flood_end - probe_read.valid_edge < longint'(bound))
+      tb_fail("the flood ended too soon after the ReadOnce to show the case");
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // DVM Sync and the drain (rule R5)
+  // ==========================================================================
+
+  task automatic read_drained(sal_tb_env env, output bit [NUM_CLUSTERS-1:0] drained,
+                              output longint read_edge);
+    logic [APB_DATA_WIDTH-1:0] value;
+    env.apb.read(REG_DRAINED, value);
+    drained   = value[NUM_CLUSTERS-1:0];
+    read_edge = current_edge;
+  endtask
+
+  task automatic set_enables(sal_tb_env env, bit [NUM_CLUSTERS-1:0] enables);
+    env.apb.write(REG_CLUSTER_EN, APB_DATA_WIDTH'(enables));
+  endtask
+
+  task automatic expect_not_drained(sal_tb_env env, int cluster, int cycles, string reason);
+    bit     [NUM_CLUSTERS-1:0] drained;
+    longint                    read_edge;
+    longint                    stop_edge = current_edge + cycles;
+
+    while (current_edge < stop_edge) begin
+      read_drained(env, drained, read_edge);
+      if (drained[cluster])
+        tb_fail($sformatf("DRAINED reads 1 for C%0d while %s", cluster, reason));
+    end
+  endtask
+
+  task automatic wait_drained(sal_tb_env env, int cluster, output longint drained_edge);
+    bit     [NUM_CLUSTERS-1:0] drained;
+    longint                    start_edge = current_edge;
+
+    do begin
+      read_drained(env, drained, drained_edge);
+      check_timeout(start_edge, 4000, $sformatf("C%0d did not drain", cluster));
+    end while (!drained[cluster]);
+  endtask
+
+  task automatic enable_all(sal_tb_env env, int cluster);
+    bit     [NUM_CLUSTERS-1:0] drained;
+    longint                    read_edge;
+
+    set_enables(env, '1);
+    read_drained(env, drained, read_edge);
+    if (drained[cluster]) tb_fail($sformatf("DRAINED stays 1 for C%0d after its enable is set", cluster));
+    env.wait_idle();
+  endtask
+
+  function automatic sal_tb_request queued_dvm_complete(sal_tb_env env, int cluster);
+    foreach (env.cluster[cluster].ar_queue[index])
+    if (env.cluster[cluster].ar_queue[index].opcode == OP_DVM_COMPLETE)
+      return env.cluster[cluster].ar_queue[index];
+    return null;
+  endfunction
+
+  task automatic wait_dvm_complete_queued(sal_tb_env env, int cluster,
+                                          output sal_tb_request complete);
+    longint start_edge = current_edge;
+    complete = null;
+    while (complete == null) begin
+      env.wait_edges(1);
+      complete = queued_dvm_complete(env, cluster);
+      check_timeout(start_edge, 2000, $sformatf("C%0d queued no DVM Complete", cluster));
+    end
+  endtask
+
+  // C0 sends a Sync, C1 holds back its DVM Complete and C0 starts to drain
+  task automatic sync_originator_drains(sal_tb_env env, clear_point_e clear_point);
+    sal_tb_request sync = new_request(0, OP_DVM_SYNC, '0, SYNC_ID, 0, 0);
+    sal_tb_request complete;
+    sal_tb_snoop   finish_snoop;
+    longint        start_edge;
+    longint        drained_edge;
+    int            origin_log = env.cluster[0].snoop_log.size();
+    int            target_log = env.cluster[1].snoop_log.size();
+
+    env.cluster[1].ar_valid_percent = 0;
+    if (clear_point == CLEAR_BEFORE_FORWARD)
+      for (int cluster = 1; cluster < NUM_CLUSTERS; cluster++)
+      env.cluster[cluster].ac_ready_percent = 0;
+    if (clear_point == CLEAR_AFTER_FORWARD) begin
+      env.cluster[1].snoop_delay_min = 100;
+      env.cluster[1].snoop_delay_max = 100;
+    end
+    env.cluster[0].submit(sync);
+    wait_issued(env, sync);
+
+    // Clear the enable of C0 at the chosen point
+    case (clear_point)
+      CLEAR_BEFORE_FORWARD: begin
+        env.wait_edges(16);
+        if (find_snoop_op(env, 1, SNP_DVM_SYNC, target_log) != null)
+          tb_fail("the Sync reached C1 while its AC was held");
+        set_enables(env, 4'hE);
+        expect_not_drained(env, 0, 60, "its Sync is not yet forwarded");
+        for (int cluster = 1; cluster < NUM_CLUSTERS; cluster++)
+        env.cluster[cluster].ac_ready_percent = 100;
+      end
+      CLEAR_AFTER_FORWARD: begin
+        start_edge = current_edge;
+        while (find_snoop_op(env, 1, SNP_DVM_SYNC, target_log) == null) begin
+          env.wait_edges(1);
+          check_timeout(start_edge, 2000, "the Sync was not forwarded to C1");
+        end
+        set_enables(env, 4'hE);
+        if (sync.done) tb_fail("the Sync was answered before C1 sent its CR");
+      end
+      default: begin
+        env.wait_done(sync);
+        set_enables(env, 4'hE);
+      end
+    endcase
+
+    // C1 has answered the Sync snoop and holds its DVM Complete
+    wait_dvm_complete_queued(env, 1, complete);
+    expect_not_drained(env, 0, 200, "its Sync waits for the DVM Complete of C1");
+    env.cluster[1].ar_valid_percent = 100;
+    env.cluster[1].snoop_delay_min  = 1;
+    env.cluster[1].snoop_delay_max  = 8;
+
+    wait_drained(env, 0, drained_edge);
+    env.wait_done(sync);
+    env.wait_done(complete);
+    finish_snoop = find_snoop_op(env, 0, SNP_DVM_COMPLETE, origin_log);
+    if (finish_snoop == null || !finish_snoop.cr_taken || finish_snoop.cr_edge > drained_edge)
+      tb_fail("DRAINED rose for C0 before it answered the DVM Complete for its Sync");
+    if (finish_snoop.valid_edge <= complete.issue_edge)
+      tb_fail("C0 got DVM Complete before C1 sent its own");
+    tb_note($sformatf(
+            "%s: C1 DVM Complete at %0d, C0 CR at %0d, drained read at %0d",
+            clear_point.name(),
+            complete.issue_edge,
+            finish_snoop.cr_edge,
+            drained_edge
+            ));
+
+    // A Sync from a cluster out of the domain is refused
+    if (clear_point == CLEAR_AFTER_RESPONSE) begin
+      sync                = new_request(0, OP_DVM_SYNC, '0, SYNC_ID, 0, 0);
+      sync.error_expected = 1'b1;
+      target_log          = env.cluster[1].snoop_log.size();
+      env.cluster[0].submit(sync);
+      env.wait_acked(sync);
+      env.cluster[0].dvm_complete_expected--;
+      if (find_snoop_op(env, 1, SNP_DVM_SYNC, target_log) != null)
+        tb_fail("a refused Sync was forwarded to C1");
+    end
+    enable_all(env, 0);
+  endtask
+
+  // C0 sends a Sync and the target C1 starts to drain before its DVM Complete
+  task automatic sync_target_drains(sal_tb_env env);
+    sal_tb_request sync = new_request(0, OP_DVM_SYNC, '0, SYNC_ID, 0, 0);
+    sal_tb_request complete;
+    sal_tb_snoop   finish_snoop;
+    longint        drained_edge;
+    longint        start_edge;
+    int            origin_log = env.cluster[0].snoop_log.size();
+
+    env.cluster[1].ar_valid_percent = 0;
+    env.cluster[0].submit(sync);
+    env.wait_done(sync);
+    wait_dvm_complete_queued(env, 1, complete);
+    set_enables(env, 4'hD);
+    expect_not_drained(env, 1, 200, "a Sync waits for its DVM Complete");
+
+    // A disabled cluster's DVM Complete is still served
+    env.cluster[1].ar_valid_percent = 100;
+    env.wait_done(complete);
+    wait_drained(env, 1, drained_edge);
+    if (complete.issue_edge > drained_edge)
+      tb_fail("DRAINED rose for C1 before it sent its DVM Complete");
+
+    start_edge = current_edge;
+    do begin
+      env.wait_edges(1);
+      finish_snoop = find_snoop_op(env, 0, SNP_DVM_COMPLETE, origin_log);
+      check_timeout(start_edge, 2000, "C0 got no DVM Complete for its Sync");
+    end while (finish_snoop == null || !finish_snoop.cr_taken);
+    if (finish_snoop.valid_edge <= complete.issue_edge)
+      tb_fail("C0 got DVM Complete before C1 sent its own");
+    tb_note($sformatf("target drain: C1 DVM Complete at %0d, drained read at %0d, C0 CR at %0d",
+                      complete.issue_edge, drained_edge, finish_snoop.cr_edge));
+    enable_all(env, 1);
+  endtask
+
+  task automatic test_dvm_sync_drain(sal_tb_env env);
+    env.set_snoop_delay(1, 8);
+    start(env);
+    sync_originator_drains(env, CLEAR_AFTER_RESPONSE);
+    sync_originator_drains(env, CLEAR_BEFORE_FORWARD);
+    sync_originator_drains(env, CLEAR_AFTER_FORWARD);
+    sync_target_drains(env);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // I/O requests per line (rule R6)
+  // ==========================================================================
+
+  task automatic test_io_line_limit(sal_tb_env env);
+    int            rounds = 4;
+    int            burst = 6;
+    line_t         hot_line = 34'h0_C100;
+    longint        cluster_worst = 0;
+    longint        io_worst = 0;
+    sal_tb_request request;
+
+    env.memory.fast              = 1'b1;
+    env.memory.fast_latency_min  = 16;
+    env.memory.fast_latency_max  = 28;
+    env.memory.write_latency_max = 28;
+    env.set_snoop_delay(1, 24);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) env.cluster[cluster].ack_delay_max = 4;
+    start(env);
+
+    // Bursts on one line, C0 handshaken after every I/O request
+    for (int round = 0; round < rounds; round++) begin
+      line_t         line = 34'h0_C000 + line_t'(round);
+      sal_tb_request reads[$];
+
+      for (int io = 0; io < NUM_IO_PORTS; io++)
+      for (int index = 0; index < burst; index++) begin
+        request = new_request(io_port(io), OP_READ_ONCE, line, 8'(index));
+        env.io[io].submit(request);
+        reads.push_back(request);
+      end
+      env.wait_edges(12 + round);
+      request = env.cluster[0].make_request(OP_READ_SHARED, line);
+      env.cluster[0].submit(request);
+      env.wait_acked(request);
+      foreach (reads[index]) env.wait_done(reads[index]);
+
+      for (int io = 0; io < NUM_IO_PORTS; io++) begin
+        int ahead = 0;
+        foreach (reads[index])
+        if (reads[index].port == io_port(io) && reads[index].done_edge < request.first_response_edge)
+          ahead++;
+        tb_note($sformatf("round %0d: %0d reads of IO%0d served ahead of C0", round, ahead, io));
+        if (ahead > IO_LINE_LIMIT)
+          tb_fail($sformatf(
+                  "IO%0d had %0d reads of line 0x%0h served ahead of a later ReadShared from C0",
+                  io,
+                  ahead,
+                  line
+                  ));
+      end
+      give_back(env, 0, line);
+    end
+
+    // Steady ReadOnce traffic on one line, C0 reading it in between
+    for (int io = 0; io < NUM_IO_PORTS; io++) begin
+      env.io[io].line_set.delete();
+      env.io[io].line_set.push_back(hot_line);
+      env.io[io].issue_percent   = 50;
+      env.io[io].max_outstanding = 8;
+      env.io[io].id_count        = 16;
+      env.io[io].distinct_ids    = 1'b1;
+      env.io[io].traffic_enable  = 1'b1;
+    end
+    env.wait_edges(200);
+    for (int index = 0; index < 8; index++) begin
+      request = env.cluster[0].make_request(OP_READ_SHARED, hot_line);
+      env.transact(request);
+      if (request.done_edge - request.issue_edge > cluster_worst)
+        cluster_worst = request.done_edge - request.issue_edge;
+      give_back(env, 0, hot_line);
+      env.wait_edges(20);
+    end
+    env.set_traffic(1'b0);
+    env.wait_idle();
+
+    for (int io = 0; io < NUM_IO_PORTS; io++)
+    if (env.io[io].max_completion > io_worst) io_worst = env.io[io].max_completion;
+    $display("IO_LINE_LIMIT cluster_max=%0d bound=%0d io_max=%0d io_bound=%0d", cluster_worst,
+             BOUND_ADMITTED, io_worst, BOUND_HELD);
+    if (cluster_worst > BOUND_ADMITTED)
+      tb_fail($sformatf("C0 waited %0d cycles on the hot line, above %0d", cluster_worst,
+                        BOUND_ADMITTED));
+    if (io_worst > BOUND_HELD)
+      tb_fail($sformatf("an I/O read took %0d cycles, above %0d", io_worst, BOUND_HELD));
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // ReadClean hitting UniqueDirty
+  // ==========================================================================
+
+  task automatic test_readclean_hit_ud(sal_tb_env env);
+    sal_tb_request request;
+    line_data_t    dirty;
+
+    start(env);
+    for (int phase = 0; phase < 2; phase++) begin
+      line_t line = 34'h0_D100 + line_t'(phase);
+
+      env.cluster[0].policy = phase == 0 ? SNOOP_POLICY_PASS : SNOOP_POLICY_KEEP;
+      make_unique(env, 0, line, 1'b1);
+      dirty   = env.cluster[0].data_of(line);
+      request = env.cluster[1].make_request(OP_READ_CLEAN, line);
+      env.transact(request);
+
+      // C0 stays marked, so the grant is shared and clean
+      expect_resp(request, 1'b1, 1'b0);
+      expect_data(request, dirty, "ReadClean of a dirty line");
+      expect_state(env, 1, line, STATE_SC);
+      env.wait_idle();
+      if (phase == 0) begin
+        if (dirty_owners(env, line) != 0) tb_fail("a dirty owner remains after PassDirty to the home");
+        if (env.memory.peek(line) != dirty) tb_fail("the passed dirty data was not written to memory");
+      end else begin
+        expect_state(env, 0, line, STATE_SD);
+      end
+    end
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // ReadUnique with one slow snoop (DR1)
+  // ==========================================================================
+
+  task automatic test_readunique_slow_snoop(sal_tb_env env);
+    line_t         line = 34'h0_D200;
+    line_t         fillers  [$];
+    sal_tb_request readers  [$];
+    sal_tb_request request;
+    sal_tb_snoop   slow;
+    sal_tb_snoop   fast;
+    longint        start_edge;
+    int            slow_log;
+    int            fast_log;
+
+    for (int index = 0; index < SNOOPS_IN_FLIGHT - 1; index++)
+    fillers.push_back(34'h0_D210 + line_t'(index));
+    env.cluster[0].policy = SNOOP_POLICY_KEEP;
+    env.cluster[1].policy = SNOOP_POLICY_KEEP;
+    start(env);
+
+    read_shared(env, 0, line, request);
+    read_shared(env, 1, line, request);
+    foreach (fillers[index]) read_shared(env, 1, fillers[index], request);
+
+    // C1 answers slowly, with its snoop slots filled by C3
+    env.cluster[1].snoop_delay_min = 200;
+    env.cluster[1].snoop_delay_max = 200;
+    slow_log = env.cluster[1].snoop_log.size();
+    fast_log = env.cluster[0].snoop_log.size();
+    foreach (fillers[index]) begin
+      request = env.cluster[3].make_request(OP_READ_SHARED, fillers[index]);
+      env.cluster[3].submit(request);
+      readers.push_back(request);
+    end
+    start_edge = current_edge;
+    while (env.cluster[1].snoops.size() < fillers.size()) begin
+      env.wait_edges(1);
+      check_timeout(start_edge, 500, "C1 did not take the filler snoops");
+    end
+
+    request = env.cluster[2].make_request(OP_READ_UNIQUE, line);
+    env.transact(request);
+    slow = find_snoop(env, 1, line, slow_log);
+    fast = find_snoop(env, 0, line, fast_log);
+    if (slow == null || fast == null) tb_fail("the ReadUnique did not snoop both sharers");
+    if (!slow.cr_taken || request.done_edge <= slow.cr_edge)
+      tb_fail($sformatf(
+              "the last R beat of %s came at %0d, before the CR of C1 at %0d",
+              request.describe(),
+              request.done_edge,
+              slow.cr_edge
+              ));
+    tb_note($sformatf(
+            "C0 CR at %0d, first R beat at %0d, C1 CR at %0d, last R beat at %0d",
+            fast.cr_edge,
+            request.first_response_edge,
+            slow.cr_edge,
+            request.done_edge
+            ));
+    expect_state(env, 0, line, STATE_I);
+    expect_state(env, 1, line, STATE_I);
+    expect_resp(request, 1'b0, 1'b0);
+    foreach (readers[index]) env.wait_acked(readers[index]);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Drain with writebacks in flight (DR6)
+  // ==========================================================================
+
+  task automatic test_drain_writeback(sal_tb_env env);
+    int                        line_count = 16;
+    sal_tb_request             fills       [$];
+    sal_tb_request             backs       [$];
+    sal_tb_request             readers     [$];
+    bit     [NUM_CLUSTERS-1:0] drained;
+    longint                    read_edge;
+    longint                    start_edge;
+    int                        unissued = 0;
+
+    start(env);
+    for (int index = 0; index < line_count; index++) begin
+      sal_tb_request request = env.cluster[0].make_request(OP_READ_UNIQUE, 34'h0_E000 + line_t'(index));
+      env.cluster[0].submit(request);
+      fills.push_back(request);
+    end
+    foreach (fills[index]) begin
+      env.wait_acked(fills[index]);
+      env.cluster[0].store(fills[index].line, env.cluster[0].rng.line_data(), '1);
+    end
+
+    // Slow B keeps the writebacks in their trackers
+    env.memory.write_latency_min = 150;
+    env.memory.write_latency_max = 150;
+    foreach (fills[index]) begin
+      sal_tb_request request = env.cluster[0].make_request(OP_WRITE_BACK, fills[index].line);
+      env.cluster[0].submit(request);
+      backs.push_back(request);
+    end
+    env.wait_edges(3);
+    set_enables(env, 4'hE);
+    foreach (backs[index]) if (!backs[index].issued) unissued++;
+
+    // C1 reads every line at once
+    foreach (fills[index]) begin
+      sal_tb_request request = env.cluster[1].make_request(OP_READ_SHARED, fills[index].line);
+      env.cluster[1].submit(request);
+      readers.push_back(request);
+    end
+
+    // Drained only once every writeback is acknowledged
+    start_edge = current_edge;
+    do begin
+      read_drained(env, drained, read_edge);
+      check_timeout(start_edge, 6000, "C0 did not drain");
+      if (drained[0])
+        foreach (backs[index])
+        if (!backs[index].acked || backs[index].ack_edge > read_edge)
+          tb_fail($sformatf("DRAINED reads 1 for C0 before the WACK of %s", backs[index].describe()));
+    end while (!drained[0]);
+    foreach (readers[index]) env.wait_acked(readers[index]);
+    foreach (backs[index]) env.wait_acked(backs[index]);
+    tb_note($sformatf("%0d writebacks were not yet accepted when the enable was cleared", unissued));
+
+    env.memory.write_latency_min = 4;
+    env.memory.write_latency_max = 24;
+    enable_all(env, 0);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Filter victims on lines with ReadNoSnoop in flight (DR7)
+  // ==========================================================================
+
+  task automatic test_victim_nosnoop(sal_tb_env env);
+    int            set = 11'h3C1;
+    line_t         held       [$];
+    line_t         fresh      [$];
+    sal_tb_request fills      [$];
+    sal_tb_request no_snoops  [$];
+    sal_tb_request readers    [$];
+    longint        start_edge;
+    int            read_start;
+    int            log_start;
+    int            victims = 0;
+
+    for (int index = 0; index < SF_WAYS; index++) begin
+      held.push_back(set_line(set, index + 1));
+      fresh.push_back(set_line(set, SF_WAYS + index + 1));
+    end
+    start(env);
+
+    // C1 fills the set with clean lines
+    foreach (held[index]) begin
+      sal_tb_request request = env.cluster[1].make_request(OP_READ_SHARED, held[index]);
+      env.cluster[1].submit(request);
+      fills.push_back(request);
+    end
+    foreach (fills[index]) env.wait_acked(fills[index]);
+
+    // A ReadNoSnoop reading memory on every line of the set
+    read_start = env.memory.read_log.size();
+    foreach (held[index]) begin
+      sal_tb_request request = new_request(io_port(index % NUM_IO_PORTS), OP_READ_NO_SNOOP,
+                                           held[index], 8'(index / NUM_IO_PORTS));
+      env.port[request.port].submit(request);
+      no_snoops.push_back(request);
+    end
+    start_edge = current_edge;
+    foreach (held[index])
+    while (find_memory_read(env, held[index], read_start) == null) begin
+      env.wait_edges(1);
+      check_timeout(start_edge, 2000, "the ReadNoSnoop requests did not all reach memory");
+    end
+
+    // New lines in the full set evict the lines under the ReadNoSnoops
+    log_start = env.cluster[1].snoop_log.size();
+    foreach (fresh[index]) begin
+      sal_tb_request request = env.cluster[2].make_request(OP_READ_SHARED, fresh[index]);
+      env.cluster[2].submit(request);
+      readers.push_back(request);
+    end
+    foreach (readers[index]) env.wait_acked(readers[index]);
+    foreach (no_snoops[index]) env.wait_done(no_snoops[index]);
+
+    for (int index = log_start; index < env.cluster[1].snoop_log.size(); index++) begin
+      sal_tb_snoop snoop = env.cluster[1].snoop_log[index];
+      foreach (no_snoops[entry])
+      if (snoop.op == SNP_CLEAN_INVALID && snoop.line == no_snoops[entry].line) begin
+        victims++;
+        if (snoop.valid_edge <= no_snoops[entry].done_edge)
+          tb_fail($sformatf(
+                  "victim snoop of line 0x%0h at %0d while %s was still active until %0d",
+                  snoop.line,
+                  snoop.valid_edge,
+                  no_snoops[entry].describe(),
+                  no_snoops[entry].done_edge
+                  ));
+      end
+    end
+    $display("VICTIM_NOSNOOP victim_snoops=%0d lines=%0d", victims, held.size());
+    if (victims == 0) tb_fail("no victim was made for a line under a ReadNoSnoop");
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Snoop data forwarding at every beat offset (DR11)
+  // ==========================================================================
+
+  task automatic forward_case(sal_tb_env env, int reader, line_t line, int first_beat,
+                              int last_beat, inout longint worst);
+    sal_tb_request request;
+    sal_tb_snoop   snoop;
+    longint        latency;
+    int            log_start;
+
+    make_unique(env, 1, line, 1'b1);
+    env.wait_edges(8);
+    log_start = env.cluster[1].snoop_log.size();
+    if (reader < NUM_CLUSTERS) begin
+      request            = env.cluster[reader].make_request(OP_READ_ONCE, line);
+      request.first_beat = first_beat;
+      request.last_beat  = last_beat;
+    end else begin
+      request = new_request(reader, OP_READ_ONCE, line, 8'h1, first_beat, last_beat);
+    end
+    env.transact(request);
+
+    snoop = find_snoop(env, 1, line, log_start);
+    if (snoop == null || snoop.first_cd_edge < 0)
+      tb_fail($sformatf("%s was not forwarded from C1", request.describe()));
+    if (snoop.first_beat != first_beat)
+      tb_fail($sformatf("AC named beat %0d for %s", snoop.first_beat, request.describe()));
+    expect_data(request, env.cluster[1].data_of(line), "forwarded read");
+    latency = request.first_r_valid_edge - snoop.first_cd_edge;
+    tb_note($sformatf("%s: first CD to RVALID %0d edges", request.describe(), latency));
+    if (latency > worst) worst = latency;
+  endtask
+
+  task automatic test_forward_offsets(sal_tb_env env);
+    longint worst = 0;
+    int     index = 0;
+
+    env.memory.fast = 1'b1;
+    env.set_snoop_delay(1, 1);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].policy        = SNOOP_POLICY_KEEP;
+      env.cluster[cluster].ack_delay_max = 0;
+    end
+    start(env);
+
+    for (int first_beat = 0; first_beat < BEATS_PER_LINE; first_beat++)
+    for (int last_beat = first_beat; last_beat < BEATS_PER_LINE; last_beat++)
+    forward_case(env, io_port(0), 34'h0_F000 + line_t'(index++), first_beat, last_beat, worst);
+    for (int first_beat = 0; first_beat < BEATS_PER_LINE; first_beat++)
+    forward_case(env, 0, 34'h0_F000 + line_t'(index++), first_beat, BEATS_PER_LINE - 1, worst);
+
+    $display("FORWARD_OFFSETS cd_to_rvalid=%0d target=3", worst);
+    if (worst > 3) tb_fail($sformatf("forwarding took %0d edges, above 3", worst));
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  task automatic run_review_test(input string name, input sal_tb_env env, output bit found);
+    found = 1'b1;
+    case (name)
+      "posted_write_before_release": test_posted_write_before_release(env);
+      "writeunique_keeps_copy":      test_writeunique_keeps_copy(env);
+      "same_id_victim":              test_same_id_victim(env);
+      "writeback_flood":             test_writeback_flood(env);
+      "dvm_sync_drain":              test_dvm_sync_drain(env);
+      "io_line_limit":               test_io_line_limit(env);
+      "readclean_hit_ud":            test_readclean_hit_ud(env);
+      "readunique_slow_snoop":       test_readunique_slow_snoop(env);
+      "drain_writeback":             test_drain_writeback(env);
+      "victim_nosnoop":              test_victim_nosnoop(env);
+      "forward_offsets":             test_forward_offsets(env);
+      default:                       found = 1'b0;
+    endcase
+  endtask
+
+endpackage
