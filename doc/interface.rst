@@ -829,8 +829,14 @@ testbench models obey them and check them on their traffic.
    CR to the DVM Complete snoop. A cluster that receives ``SNP_DVM_SYNC``
    sends DVM Complete on its AR once the operations the Sync covers are done.
    A DVM request uses an ID that no outstanding read of the port uses,
-   because DVM responses are not ordered with line requests.
+   because DVM responses are not ordered with line requests. The same holds
+   for each half of a barrier on its own channel.
 10. **Reset.** Requesters are reset with the block (section 9).
+11. **No store while outstanding.** A cluster does not write its copy of a
+    line while it has a request outstanding on that line.
+12. **WriteUnique from a holder.** A cluster that keeps its copy across its
+    own WriteUnique merges the written bytes into that copy when the B
+    arrives.
 
 Table 15 gives the states from which a cluster may issue each request. I/O
 ports hold no copies.
@@ -1054,6 +1060,10 @@ Table 19 gives the behaviour of the coherent reads.
      - R, the beats asked for
      - R, the beats asked for
      - R, the beats asked for
+
+A ReadOnce returns a value of the line that was the latest at some moment
+after its filter lookup. The requester keeps no copy, so a later write to the
+line can complete while the ReadOnce data is still being returned.
 
 4.3 Dataless coherent requests
 ------------------------------
