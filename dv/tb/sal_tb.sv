@@ -273,6 +273,10 @@ module sal_tb;
     fork
       env.run();
     join_none
-    sal_test_pkg::run_test(test_name, env);
+    begin
+      bit found;
+      sal_review_test_pkg::run_review_test(test_name, env, found);
+      if (!found) sal_test_pkg::run_test(test_name, env);
+    end
   end
 endmodule

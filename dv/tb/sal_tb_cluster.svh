@@ -75,8 +75,8 @@ class sal_tb_cluster extends sal_tb_requester;
   int unsigned      stores;
   int               dvm_complete_expected;
   bit               stream_evict;
-  int               stream_keep        = 32;
-  line_t            stream_held        [$];
+  int               stream_keep                           = 32;
+  line_t            stream_held           [           $];
 
   function new(sal_tb_env env, int port, bit [63:0] seed);
     super.new(env, port, seed);
@@ -190,12 +190,13 @@ class sal_tb_cluster extends sal_tb_requester;
   endfunction
 
   function line_mask_t random_strobe(int first_beat, int last_beat);
-    line_mask_t strobe;
-    do begin
-      strobe = line_mask_t'({rng.next(), rng.next()}) & beat_mask(first_beat, last_beat);
-    end while ($countones(
-        strobe
-    ) < 4);
+    line_mask_t window = beat_mask(first_beat, last_beat);
+    line_mask_t strobe = '0;
+    int         count = 0;
+    while (count < 4) begin
+      strobe = line_mask_t'({rng.next(), rng.next()}) & window;
+      count  = $countones(strobe);
+    end
     return strobe;
   endfunction
 
@@ -325,8 +326,8 @@ class sal_tb_cluster extends sal_tb_requester;
   // ==========================================================================
 
   function void stream_traffic();
-    if (stream_evict && stream_held.size() > stream_keep && line_free(stream_held[0]) &&
-        outstanding() < stream_outstanding) begin
+    bit room = outstanding() < stream_outstanding;
+    if (room && stream_evict && stream_held.size() > stream_keep && line_free(stream_held[0])) begin
       line_t line = stream_held.pop_front();
       submit(make_request(is_dirty_state(state_of(line)) ? OP_WRITE_BACK : OP_EVICT, line));
     end
@@ -398,10 +399,7 @@ class sal_tb_cluster extends sal_tb_requester;
     snoops.push_back(snoop);
     if (keep_snoop_log) snoop_log.push_back(snoop);
     if (snoops_in_flight() > SNOOPS_IN_FLIGHT)
-      tb_fail(
-          $sformatf(
-          "%s: %0d snoops in flight, the limit is %0d", name, snoops_in_flight(), SNOOPS_IN_FLIGHT
-          ));
+      tb_fail($sformatf("%s: more than %0d snoops in flight", name, SNOOPS_IN_FLIGHT));
   endfunction
 
   // A snoop counts until its CR and, with data, its last CD beat
@@ -413,6 +411,8 @@ class sal_tb_cluster extends sal_tb_requester;
 
   function void check_snoop(sal_tb_snoop snoop, sal_ac_t ac);
     sal_tb_request last;
+    bit            victim;
+    bit            caused;
 
     if (snoop.op inside {SNP_DVM_MESSAGE, SNP_DVM_SYNC, SNP_DVM_COMPLETE}) begin
       if (!env.dvm_snoop_expected(port, snoop.op))
@@ -438,11 +438,10 @@ class sal_tb_cluster extends sal_tb_requester;
     end
 
     // CleanInvalid may come from a filter victim, every other snoop has a cause
-    if ((snoop.op != SNP_CLEAN_INVALID || snoop.first_beat != 0) && !env.snoop_cause_exists(
-            port, snoop.line, snoop.first_beat, snoop.op, snoop.valid_edge
-        ))
-      tb_fail($sformatf(
-              "%s: %s matches no outstanding request of another port", name, snoop.describe()));
+    victim = snoop.op == SNP_CLEAN_INVALID && snoop.first_beat == 0;
+    caused = env.snoop_cause_exists(port, snoop.line, snoop.first_beat, snoop.op, snoop.valid_edge);
+    if (!victim && !caused)
+      tb_fail($sformatf("%s: %s has no cause at another port", name, snoop.describe()));
   endfunction
 
   // Choose a legal answer from the current state, under the policy
@@ -519,12 +518,8 @@ class sal_tb_cluster extends sal_tb_requester;
              "%s: %s answered %s to %s data %0d pass %0d",
              name,
              snoop.describe(),
-             state_name(
-                 state
-             ),
-             state_name(
-                 next
-             ),
+             state.name(),
+             next.name(),
              data,
              pass
              ));
@@ -577,6 +572,8 @@ class sal_tb_cluster extends sal_tb_requester;
   virtual function void drive();
     virtual sal_tb_port_if port_if = port_vif[port];
     sal_cd_t               cd;
+    bit                    cd_held;
+    bit                    cd_open;
 
     if (traffic_enable || stream_enable) generate_traffic();
     super.drive();
@@ -597,10 +594,9 @@ class sal_tb_cluster extends sal_tb_requester;
     // CD in CR order, wrapping from the beat AC named, never ahead of its CR
     port_if.cd_valid = 1'b0;
     cd               = '0;
-    if (cd_queue.size() != 0 && cd_queue[0].cr_taken &&
-        (port_if.cd_valid_q && !port_if.cd_ready_q || rng.chance(
-            cd_valid_percent
-        ))) begin
+    cd_held          = port_if.cd_valid_q && !port_if.cd_ready_q;
+    cd_open          = cd_queue.size() != 0 && cd_queue[0].cr_taken;
+    if (cd_open && (cd_held || rng.chance(cd_valid_percent))) begin
       sal_tb_snoop snoop = cd_queue[0];
       int          beat = (snoop.first_beat + snoop.cd_beats_taken) % BEATS_PER_LINE;
       port_if.cd_valid = 1'b1;

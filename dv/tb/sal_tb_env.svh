@@ -1,5 +1,5 @@
 // ============================================================================
-// sal_tb_env.svh : environment, clocked loop, watchdog and test helpers
+// sal_tb_env.svh : environment, clocked loop, watchdog and test tasks
 // ============================================================================
 
 class sal_tb_env;
@@ -13,7 +13,7 @@ class sal_tb_env;
 
   // Watchdog
   longint                 watchdog_limit                     = 20000;
-  longint                 edge_budget     = 1_000_000;
+  longint                 edge_budget                        = 1_000_000;
   longint                 last_progress_edge;
   bit                     in_reset;
   longint                 reset_release_edge                 = -1;
@@ -188,7 +188,7 @@ class sal_tb_env;
   endfunction
 
   // ==========================================================================
-  // Configuration helpers
+  // Configuration
   // ==========================================================================
 
   function void set_backpressure(int ready_percent);
@@ -219,7 +219,7 @@ class sal_tb_env;
   endfunction
 
   // ==========================================================================
-  // Test helpers
+  // Test tasks
   // ==========================================================================
 
   task wait_edges(int count);

@@ -72,7 +72,7 @@ class sal_tb_memory;
   int unsigned     reads_accepted;
   int unsigned     writes_accepted;
   int unsigned     read_beats;
-  int unsigned     line_writes     [line_t];
+  int unsigned     line_writes         [       line_t];
 
   function new(sal_tb_env env, bit [63:0] seed);
     this.env = env;
@@ -220,10 +220,7 @@ class sal_tb_memory;
     write.strobe[beat*STRB_WIDTH+:STRB_WIDTH] = w.strb;
     write.beats_received++;
     if (w.last != (write.beats_received == write.beats))
-      tb_fail(
-          $sformatf(
-          "memory port %0d WLAST wrong on beat %0d of %0d", port, write.beats_received, write.beats
-          ));
+      tb_fail($sformatf("memory port %0d WLAST wrong on beat %0d", port, write.beats_received));
     if (!w.last) return;
 
     void'(writes[port].pop_front());
@@ -265,6 +262,8 @@ class sal_tb_memory;
     virtual sal_tb_mem_if vif = mem_vif[port];
     sal_mem_r_t           r;
     sal_mem_b_t           b;
+    bit                   b_held;
+    bit                   b_due;
 
     vif.ar_ready = rng.chance(ar_ready_percent);
     vif.aw_ready = rng.chance(aw_ready_percent);
@@ -306,10 +305,9 @@ class sal_tb_memory;
     // B
     b = '0;
     vif.b_valid = 1'b0;
-    if (responses[port].size() != 0 && responses[port][0].due_edge <= current_edge &&
-        (vif.b_valid_q && !vif.b_ready_q || rng.chance(
-            b_valid_percent
-        ))) begin
+    b_held = vif.b_valid_q && !vif.b_ready_q;
+    b_due = responses[port].size() != 0 && responses[port][0].due_edge <= current_edge;
+    if (b_due && (b_held || rng.chance(b_valid_percent))) begin
       vif.b_valid = 1'b1;
       b.id        = responses[port][0].id;
       b.resp      = responses[port][0].resp;

@@ -79,7 +79,7 @@ package sal_tb_pkg;
   endfunction
 
   // ==========================================================================
-  // Names and small helpers
+  // Names and small functions
   // ==========================================================================
 
   function automatic string state_name(cache_state_e state);

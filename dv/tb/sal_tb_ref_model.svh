@@ -105,17 +105,11 @@ class sal_tb_ref_model;
     end
     if (request.window != null) close_window(request.window);
     if (!found) begin
-      for (int beat = request.first_beat; beat <= last_beat; beat++)
-      tb_note($sformatf(
-              "beat %0d got 0x%h expected 0x%h",
-              beat,
-              beat_of(
-                  request.read_data, beat
-              ),
-              beat_of(
-                  expected, beat
-              )
-              ));
+      for (int beat = request.first_beat; beat <= last_beat; beat++) begin
+        logic [DATA_WIDTH-1:0] seen = beat_of(request.read_data, beat);
+        logic [DATA_WIDTH-1:0] wanted = beat_of(expected, beat);
+        tb_note($sformatf("beat %0d got 0x%h expected 0x%h", beat, seen, wanted));
+      end
       tb_fail($sformatf("read data mismatch: %s", request.describe()));
     end
   endfunction
@@ -145,10 +139,10 @@ class sal_tb_ref_model;
     writes_checked++;
     if (((data ^ current) & strobe_bits) == '0 && stale_allowed.exists(line))
       foreach (stale_allowed[line][index])
-        if (((data ^ stale_allowed[line][index]) & strobe_bits) == '0) begin
-          stale_allowed[line].delete(index);
-          break;
-        end
+      if (((data ^ stale_allowed[line][index]) & strobe_bits) == '0) begin
+        stale_allowed[line].delete(index);
+        break;
+      end
     if (((data ^ current) & strobe_bits) != '0) begin
       bit stale_match = 1'b0;
       if (stale_allowed.exists(line))
@@ -251,11 +245,8 @@ class sal_tb_ref_model;
 
     if (pending.size() != 0)
       tb_fail($sformatf(
-              "%0d requester writes never reached memory, first from %s #%0d line 0x%0h",
+              "%0d requester writes never reached memory, first #%0d line 0x%0h",
               pending.size(),
-              port_name(
-                  pending[0].port
-              ),
               pending[0].serial,
               pending[0].line
               ));
@@ -271,12 +262,10 @@ class sal_tb_ref_model;
         if (is_dirty_state(state)) dirty_held = 1'b1;
         if (env.cluster[cluster].data_of(line) != expected)
           tb_fail($sformatf(
-                  "end of test: C%0d copy of line 0x%0h (%s) differs from the reference",
+                  "end of test: C%0d copy of line 0x%0h (%s) is not the latest",
                   cluster,
                   line,
-                  state_name(
-                      state
-                  )
+                  state.name()
                   ));
       end
       if (!dirty_held && env.memory.peek(line) != expected)

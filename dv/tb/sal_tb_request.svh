@@ -67,6 +67,9 @@ class sal_tb_request;
   sal_tb_read_window        window;
   sal_tb_write_record       record;
   bit                       error_expected;
+  bit                       rejected;
+  logic               [1:0] burst               = BURST_INCR;
+  logic               [2:0] size                = SIZE_16B;
   bit                       w_early;
 
   function new(int port, sal_opcode_e opcode, line_t line, int first_beat = 0,
@@ -96,7 +99,7 @@ class sal_tb_request;
 
   // Beats that carry data on R
   function int read_beats();
-    if (is_dataless_op(opcode) || is_mbd_op(opcode) || error_expected) return 1;
+    if (is_dataless_op(opcode) || is_mbd_op(opcode) || rejected) return 1;
     return beat_count();
   endfunction
 
@@ -105,11 +108,10 @@ class sal_tb_request;
   endfunction
 
   function string describe();
+    string where = port_name(port);
     return $sformatf(
         "%s #%0d %s line 0x%0h beats %0d..%0d id 0x%0h",
-        port_name(
-            port
-        ),
+        where,
         serial,
         opcode.name(),
         line,

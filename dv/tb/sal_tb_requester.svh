@@ -9,35 +9,35 @@ class sal_tb_requester;
   string         name;
 
   // Backpressure and pacing
-  int            r_ready_percent      = 100;
-  int            b_ready_percent      = 100;
-  int            ar_valid_percent     = 100;
-  int            aw_valid_percent     = 100;
-  int            w_valid_percent      = 100;
-  int            w_early_percent      = 0;
+  int            r_ready_percent             = 100;
+  int            b_ready_percent             = 100;
+  int            ar_valid_percent            = 100;
+  int            aw_valid_percent            = 100;
+  int            w_valid_percent             = 100;
+  int            w_early_percent             = 0;
 
   // Requests waiting for their address handshake, and W beats in AW order
-  sal_tb_request ar_queue        [$];
-  sal_tb_request aw_queue        [$];
-  sal_tb_request w_queue         [$];
+  sal_tb_request ar_queue               [$];
+  sal_tb_request aw_queue               [$];
+  sal_tb_request w_queue                [$];
   int            w_beat;
 
   // Accepted and not yet answered
-  sal_tb_request reads           [$];
-  sal_tb_request writes          [$];
+  sal_tb_request reads                  [$];
+  sal_tb_request writes                 [$];
   sal_tb_request current_read;
-  longint        r_valid_since        = -1;
+  longint        r_valid_since               = -1;
 
   int unsigned   issued_count;
   int unsigned   completed_count;
-  int unsigned           error_responses;
-  longint                max_completion;
-  string                 max_completion_request;
+  int unsigned   error_responses;
+  longint        max_completion;
+  string         max_completion_request;
 
   // Streams of whole-line reads to lines used once
-  bit                    stream_enable;
-  line_t                 stream_next;
-  int                    stream_outstanding = 8;
+  bit            stream_enable;
+  line_t         stream_next;
+  int            stream_outstanding          = 8;
 
   function new(sal_tb_env env, int port, bit [63:0] seed);
     this.env  = env;
@@ -80,8 +80,8 @@ class sal_tb_requester;
   function int free_id(int id_count);
     int start = int'(rng.below(id_count));
     for (int offset = 0; offset < id_count; offset++) begin
-      int  id = (start + offset) % id_count;
-      bit  used = 1'b0;
+      int id = (start + offset) % id_count;
+      bit used = 1'b0;
       foreach (ar_queue[index]) if (ar_queue[index].id == 8'(id)) used = 1'b1;
       foreach (aw_queue[index]) if (aw_queue[index].id == 8'(id)) used = 1'b1;
       foreach (reads[index]) if (reads[index].id == 8'(id)) used = 1'b1;
@@ -262,8 +262,8 @@ class sal_tb_requester;
     chan.id     = request.id;
     chan.addr   = addr_of(request.line, request.first_beat);
     chan.len    = 8'(request.beat_count() - 1);
-    chan.size   = SIZE_16B;
-    chan.burst  = BURST_INCR;
+    chan.size   = request.size;
+    chan.burst  = request.burst;
     chan.opcode = request.opcode;
     chan.domain = request.domain;
     return chan;
@@ -272,13 +272,16 @@ class sal_tb_requester;
   virtual function void drive();
     virtual sal_tb_port_if port_if = port_vif[port];
     sal_w_t                w;
+    bit                    ar_presented;
+    bit                    aw_presented;
+    bit                    w_held;
+    bit                    w_open;
 
     // AR and AW hold their request until the handshake
     port_if.ar_valid = 1'b0;
     port_if.ar       = '0;
-    if (ar_queue.size() != 0 && (ar_queue[0].addr_valid_edge >= 0 || rng.chance(
-            ar_valid_percent
-        ))) begin
+    ar_presented     = ar_queue.size() != 0 && ar_queue[0].addr_valid_edge >= 0;
+    if (ar_queue.size() != 0 && (ar_presented || rng.chance(ar_valid_percent))) begin
       if (ar_queue[0].addr_valid_edge < 0) ar_queue[0].addr_valid_edge = current_edge + 1;
       port_if.ar_valid = 1'b1;
       port_if.ar       = address_of(ar_queue[0]);
@@ -286,9 +289,8 @@ class sal_tb_requester;
 
     port_if.aw_valid = 1'b0;
     port_if.aw       = '0;
-    if (aw_queue.size() != 0 && (aw_queue[0].addr_valid_edge >= 0 || rng.chance(
-            aw_valid_percent
-        ))) begin
+    aw_presented     = aw_queue.size() != 0 && aw_queue[0].addr_valid_edge >= 0;
+    if (aw_queue.size() != 0 && (aw_presented || rng.chance(aw_valid_percent))) begin
       if (aw_queue[0].addr_valid_edge < 0) aw_queue[0].addr_valid_edge = current_edge + 1;
       port_if.aw_valid = 1'b1;
       port_if.aw       = address_of(aw_queue[0]);
@@ -296,11 +298,10 @@ class sal_tb_requester;
 
     // W beats follow their AW from the cycle it is first presented, or go first
     port_if.w_valid = 1'b0;
-    w               = '0;
-    if (w_queue.size() != 0 && (w_queue[0].addr_valid_edge >= 0 || w_queue[0].w_early) &&
-        (port_if.w_valid_q && !port_if.w_ready_q || rng.chance(
-            w_valid_percent
-        ))) begin
+    w = '0;
+    w_held = port_if.w_valid_q && !port_if.w_ready_q;
+    w_open = w_queue.size() != 0 && (w_queue[0].addr_valid_edge >= 0 || w_queue[0].w_early);
+    if (w_open && (w_held || rng.chance(w_valid_percent))) begin
       sal_tb_request request = w_queue[0];
       int            beat = request.first_beat + w_beat;
       port_if.w_valid = 1'b1;
@@ -338,18 +339,9 @@ class sal_tb_requester;
   // ==========================================================================
 
   virtual function void report_outstanding();
-    foreach (ar_queue[index]) tb_note($sformatf("  waiting on AR: %s", ar_queue[index].describe()));
-    foreach (aw_queue[index]) tb_note($sformatf("  waiting on AW: %s", aw_queue[index].describe()));
-    foreach (reads[index])
-    tb_note(
-        $sformatf(
-        "  read outstanding: %s (issued edge %0d)", reads[index].describe(), reads[index].issue_edge
-        ));
-    foreach (writes[index])
-    tb_note($sformatf(
-            "  write outstanding: %s (issued edge %0d)",
-            writes[index].describe(),
-            writes[index].issue_edge
-            ));
+    foreach (ar_queue[index]) tb_note({"  waiting on AR: ", ar_queue[index].describe()});
+    foreach (aw_queue[index]) tb_note({"  waiting on AW: ", aw_queue[index].describe()});
+    foreach (reads[index]) tb_note({"  read outstanding: ", reads[index].describe()});
+    foreach (writes[index]) tb_note({"  write outstanding: ", writes[index].describe()});
   endfunction
 endclass

@@ -11,13 +11,13 @@ package sal_review_test_pkg;
   // Full-size configuration
   // ==========================================================================
 
-  localparam int NUM_TRACKERS        = 64;
-  localparam int NUM_RESERVED        = 8;
+  localparam int NUM_TRACKERS = 64;
+  localparam int NUM_RESERVED = 8;
   localparam int NUM_VICTIM_RESERVED = 2;
-  localparam int SF_SETS             = 2048;
-  localparam int SF_WAYS             = 16;
-  localparam int MEM_WRITE_IDS       = 16;
-  localparam int IO_LINE_LIMIT       = 2;
+  localparam int SF_SETS = 2048;
+  localparam int SF_WAYS = 16;
+  localparam int MEM_WRITE_IDS = 16;
+  localparam int IO_LINE_LIMIT = 2;
 
   // ==========================================================================
   // Progress bounds
@@ -25,15 +25,15 @@ package sal_review_test_pkg;
 
   // Terms of the Salado-HN Interface Specification, sections 6.2 and 6.3,
   // with memory and snoops answering within 32 cycles.
-  localparam int ADMISSION_WAIT      = 30;
-  localparam int MEMORY_LATENCY      = 32;
-  localparam int ACK_DELAY           = 4;
-  localparam int MISS_LATENCY        = 6;
-  localparam int BOUND_ADMITTED      = 1830;
-  localparam int BOUND_HELD          = 3450;
+  localparam int ADMISSION_WAIT = 30;
+  localparam int MEMORY_LATENCY = 32;
+  localparam int ACK_DELAY = 4;
+  localparam int MISS_LATENCY = 6;
+  localparam int BOUND_ADMITTED = 1830;
+  localparam int BOUND_HELD = 3450;
 
   // ==========================================================================
-  // Small helpers
+  // Types and helpers
   // ==========================================================================
 
   localparam bit [7:0] SYNC_ID = 8'h20;
@@ -72,25 +72,41 @@ package sal_review_test_pkg;
     if (state != STATE_I) env.transact(env.cluster[cluster].make_request(opcode, line));
   endtask
 
+  function automatic string progress_name(bit done);
+    if (done) return "answered";
+    return "waiting";
+  endfunction
+
+  // One transaction that ends after the filter clear, so that timing starts
+  // from an open block
+  task automatic settle(sal_tb_env env);
+    env.transact(new_request(io_port(2), OP_READ_NO_SNOOP, 34'h0_0FFF, 8'h0));
+  endtask
+
+  // A posted write may leave after the response, so wait for it at the port
+  task automatic wait_line_written(sal_tb_env env, line_t line, int writes_before);
+    longint start_edge = current_edge;
+    int     writes = memory_writes_of(env, line);
+    while (writes <= writes_before) begin
+      env.wait_edges(1);
+      writes = memory_writes_of(env, line);
+      check_timeout(start_edge, 2000, $sformatf("line 0x%0h was not written to memory", line));
+    end
+  endtask
+
   function automatic void check_timeout(longint start_edge, int limit, string what);
     if (current_edge - start_edge > longint'(limit))
       tb_fail($sformatf("%s within %0d cycles", what, limit));
   endfunction
 
   function automatic void expect_data(sal_tb_request request, line_data_t expected, string what);
-    for (int beat = request.first_beat; beat <= request.last_beat; beat++)
-    if (beat_of(request.read_data, beat) != beat_of(expected, beat)) begin
-      tb_note($sformatf(
-              "beat %0d got 0x%h expected 0x%h",
-              beat,
-              beat_of(
-                  request.read_data, beat
-              ),
-              beat_of(
-                  expected, beat
-              )
-              ));
-      tb_fail($sformatf("%s: %s returned the wrong data", what, request.describe()));
+    for (int beat = request.first_beat; beat <= request.last_beat; beat++) begin
+      logic [DATA_WIDTH-1:0] seen = beat_of(request.read_data, beat);
+      logic [DATA_WIDTH-1:0] wanted = beat_of(expected, beat);
+      if (seen != wanted) begin
+        tb_note($sformatf("beat %0d got 0x%h expected 0x%h", beat, seen, wanted));
+        tb_fail($sformatf("%s: %s returned the wrong data", what, request.describe()));
+      end
     end
   endfunction
 
@@ -103,7 +119,8 @@ package sal_review_test_pkg;
   function automatic sal_tb_snoop find_snoop_op(sal_tb_env env, int cluster, sal_snoop_op_e op,
                                                 int from);
     for (int index = from; index < env.cluster[cluster].snoop_log.size(); index++)
-    if (env.cluster[cluster].snoop_log[index].op == op) return env.cluster[cluster].snoop_log[index];
+    if (env.cluster[cluster].snoop_log[index].op == op)
+      return env.cluster[cluster].snoop_log[index];
     return null;
   endfunction
 
@@ -122,8 +139,8 @@ package sal_review_test_pkg;
     while (snoop == null || !snoop.answered) begin
       env.wait_edges(1);
       snoop = find_snoop(env, cluster, line, from);
-      check_timeout(start_edge, 3000, $sformatf("C%0d answered no snoop to line 0x%0h", cluster,
-                                                line));
+      check_timeout(start_edge, 3000, $sformatf(
+                    "C%0d answered no snoop to line 0x%0h", cluster, line));
     end
   endtask
 
@@ -139,7 +156,8 @@ package sal_review_test_pkg;
     writes.delete();
     env.memory.b_valid_percent = 0;
     for (int index = 0; index < MEM_WRITE_IDS; index++) begin
-      line_t         line = 34'h0_A100 + line_t'(2 * index + mem_port);
+      int            offset = 2 * index + mem_port;
+      line_t         line = 34'h0_A100 + line_t'(offset);
       sal_tb_request request = new_request(io_port(2), OP_WRITE_NO_SNOOP, line, 8'(index));
       request.write_data   = env.io[2].rng.line_data();
       request.write_strobe = '1;
@@ -163,9 +181,8 @@ package sal_review_test_pkg;
   // C0 holds the line dirty. A first read takes the dirty data without
   // taking ownership, so the home owes a posted write that the memory port
   // cannot take yet. A ReadOnce from IO1 follows and no cache supplies data.
-  task automatic posted_write_case(sal_tb_env env, line_t line, memory_hold_e hold,
-                                   int first_port);
-    sal_tb_request blockers  [$];
+  task automatic posted_write_case(sal_tb_env env, line_t line, memory_hold_e hold, int first_port);
+    sal_tb_request blockers          [$];
     sal_tb_request first;
     sal_tb_request second;
     sal_tb_snoop   snoop;
@@ -173,6 +190,9 @@ package sal_review_test_pkg;
     longint        start_edge;
     int            log_start;
     int            reads_before;
+    int            second_reads;
+    string         first_progress;
+    string         second_progress;
     int            hold_cycles = 400;
 
     env.cluster[0].policy             = SNOOP_POLICY_PASS;
@@ -185,7 +205,8 @@ package sal_review_test_pkg;
 
     // First read, answered with PassDirty
     log_start = env.cluster[0].snoop_log.size();
-    if (first_port < NUM_CLUSTERS) first = env.cluster[first_port].make_request(OP_READ_CLEAN, line);
+    if (first_port < NUM_CLUSTERS)
+      first = env.cluster[first_port].make_request(OP_READ_CLEAN, line);
     else first = new_request(first_port, OP_READ_ONCE, line, 8'h1);
     env.port[first_port].submit(first);
     wait_answered(env, 0, line, log_start, snoop);
@@ -195,21 +216,22 @@ package sal_review_test_pkg;
     env.cluster[0].policy             = SNOOP_POLICY_RANDOM;
     env.cluster[0].clean_data_percent = 0;
 
-    start_edge = current_edge;
+    // Second read once the first is answered, or when the hold runs out
+    start_edge                        = current_edge;
     while (!(first.done && (first_port >= NUM_CLUSTERS || first.acked)) &&
-           current_edge - start_edge < hold_cycles)
-    env.wait_edges(1);
-
-    // Second read while the posted write is still held
+           current_edge - start_edge < longint'(hold_cycles))
+      env.wait_edges(1);
     reads_before = memory_reads_of(env, line);
     second       = new_request(io_port(1), OP_READ_ONCE, line, 8'h2);
     env.io[1].submit(second);
     env.wait_edges(hold_cycles);
+    first_progress  = progress_name(first.done);
+    second_progress = progress_name(second.done);
     tb_note($sformatf(
-            "%s hold: first read %s, second read %s after %0d cycles",
+            "%s: first read %s, second read %s after %0d cycles",
             hold.name(),
-            first.done ? "answered" : "waiting",
-            second.done ? "answered" : "waiting",
+            first_progress,
+            second_progress,
             hold_cycles
             ));
 
@@ -220,13 +242,12 @@ package sal_review_test_pkg;
 
     expect_data(first, dirty, "first read of the dirty line");
     expect_data(second, dirty, "read behind the posted write");
+    second_reads = memory_reads_of(env, line) - reads_before;
     tb_note($sformatf(
             "%s answered %0d cycles after issue, %0d memory reads of the line",
             second.describe(),
             second.done_edge - second.issue_edge,
-            memory_reads_of(
-                env, line
-            ) - reads_before
+            second_reads
             ));
 
     env.wait_idle();
@@ -253,15 +274,13 @@ package sal_review_test_pkg;
   // The cluster model drops its copy on WriteUnique. The ACE state model also
   // lets a SharedClean writer keep it with the written bytes merged in, which
   // is done here by hand once the write has completed.
-  task automatic write_keeping_copy(sal_tb_env env, int cluster, line_t line,
-                                    sal_opcode_e opcode);
+  task automatic write_keeping_copy(sal_tb_env env, int cluster, line_t line, sal_opcode_e opcode);
     sal_tb_cache_line record = env.cluster[cluster].line_record(line);
     line_data_t       original = record.data;
     sal_tb_request    request;
 
     if (record.state != STATE_SC)
-      tb_fail($sformatf("C%0d holds line 0x%0h in %s before %s", cluster, line, state_name(
-                        record.state), opcode.name()));
+      tb_fail($sformatf("C%0d holds line 0x%0h in %s, not SC", cluster, line, record.state.name()));
     request = env.cluster[cluster].make_request(opcode, line);
     env.transact(request);
 
@@ -269,8 +288,9 @@ package sal_review_test_pkg;
     record.state = STATE_SC;
     env.ref_model.check_owners(line, $sformatf("C%0d keeping its copy", cluster));
     if (record.data != env.ref_model.value(line))
-      tb_fail($sformatf("line 0x%0h after %s differs from the writer's merged copy", line,
-                        request.describe()));
+      tb_fail($sformatf(
+              "line 0x%0h after %s differs from the writer's merged copy", line, request.describe()
+              ));
   endtask
 
   task automatic unique_after_write(sal_tb_env env, int keeper, int reader, line_t line);
@@ -306,7 +326,7 @@ package sal_review_test_pkg;
     sal_tb_request request;
 
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
-    env.cluster[cluster].policy = SNOOP_POLICY_KEEP;
+      env.cluster[cluster].policy = SNOOP_POLICY_KEEP;
     start(env);
 
     // WriteUnique with a second sharer
@@ -329,10 +349,10 @@ package sal_review_test_pkg;
   // ==========================================================================
 
   task automatic test_same_id_victim(sal_tb_env env);
-    int            set = 11'h2A5;
+    int            set = 'h2A5;
     int            read_count = NUM_TRACKERS - NUM_RESERVED - 1;
-    line_t         lines         [$];
-    sal_tb_request requests      [$];
+    line_t         lines                                        [$];
+    sal_tb_request requests                                     [$];
     sal_tb_request blocker;
     int            victims = 0;
 
@@ -358,18 +378,18 @@ package sal_review_test_pkg;
     env.wait_acked(blocker);
 
     for (int index = 1; index < requests.size(); index++)
-    if (requests[index].first_response_edge <= requests[index-1].done_edge)
-      tb_fail($sformatf(
-              "%s answered before the end of %s",
-              requests[index].describe(),
-              requests[index-1].describe()
-              ));
+      if (requests[index].first_response_edge <= requests[index-1].done_edge)
+        tb_fail($sformatf(
+                "%s answered before the end of %s",
+                requests[index].describe(),
+                requests[index-1].describe()
+                ));
 
     for (int cluster = 0; cluster < 2; cluster++)
-    foreach (env.cluster[cluster].snoop_log[index]) begin
-      sal_tb_snoop snoop = env.cluster[cluster].snoop_log[index];
-      if (snoop.op == SNP_CLEAN_INVALID && snoop.line[10:0] == 11'(set)) victims++;
-    end
+      foreach (env.cluster[cluster].snoop_log[index]) begin
+        sal_tb_snoop snoop = env.cluster[cluster].snoop_log[index];
+        if (snoop.op == SNP_CLEAN_INVALID && snoop.line[10:0] == 11'(set)) victims++;
+      end
     $display("SAME_ID_VICTIM reads=%0d victim_snoops=%0d last_response=%0d", requests.size(),
              victims, requests[$].done_edge - requests[0].issue_edge);
     if (victims == 0) tb_fail("no filter victim was made, so the case was not reached");
@@ -386,41 +406,43 @@ package sal_review_test_pkg;
   // memory ports, followed by one write latency, the acknowledge, the
   // admission term and the miss latency up to the memory AR.
   task automatic test_writeback_flood(sal_tb_env env);
-    int            lines_per_cluster = 96;
-    int            start_delay = 150;
-    int            drain = (NUM_TRACKERS - NUM_VICTIM_RESERVED) * BEATS_PER_LINE / NUM_MEM_PORTS;
-    int            bound = ADMISSION_WAIT + drain + MEMORY_LATENCY + ACK_DELAY + MISS_LATENCY;
-    line_t         probe_line = 34'h2_0000;
-    sal_tb_request fills          [$];
-    sal_tb_request backs          [$];
+    int lines_per_cluster = 96;
+    int start_delay = 150;
+    int drain = (NUM_TRACKERS - NUM_VICTIM_RESERVED) * BEATS_PER_LINE / NUM_MEM_PORTS;
+    int bound = ADMISSION_WAIT + drain + MEMORY_LATENCY + ACK_DELAY + MISS_LATENCY;
+    line_t probe_line = 34'h2_0000;
+    sal_tb_request fills[$];
+    sal_tb_request backs[$];
     sal_tb_request probe;
     sal_tb_mem_read probe_read;
-    longint        flood_start;
-    longint        flood_end = 0;
-    longint        wait_cycles;
-    int            held = 0;
+    longint flood_start;
+    longint flood_end = 0;
+    longint wait_cycles;
+    int held = 0;
 
     env.memory.fast = 1'b1;
     start(env);
 
     // Every cluster owns its lines dirty
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
-    for (int index = 0; index < lines_per_cluster; index++) begin
-      line_t line = 34'h1_0000 + line_t'(cluster * 'h1000 + index);
-      sal_tb_request request = env.cluster[cluster].make_request(OP_READ_UNIQUE, line);
-      env.cluster[cluster].submit(request);
-      fills.push_back(request);
-    end
+      for (int index = 0; index < lines_per_cluster; index++) begin
+        int    offset = cluster * 'h1000 + index;
+        line_t line = 34'h1_0000 + line_t'(offset);
+        sal_tb_request request = env.cluster[cluster].make_request(OP_READ_UNIQUE, line);
+        env.cluster[cluster].submit(request);
+        fills.push_back(request);
+      end
     foreach (fills[index]) env.wait_acked(fills[index]);
-    foreach (fills[index])
-    env.cluster[fills[index].port].store(fills[index].line,
-                                         env.cluster[fills[index].port].rng.line_data(), '1);
+    foreach (fills[index]) begin
+      sal_tb_cluster owner = env.cluster[fills[index].port];
+      owner.store(fills[index].line, owner.rng.line_data(), '1);
+    end
 
     // Flood, then the ReadOnce once the trackers are full
     foreach (fills[index]) begin
-      sal_tb_request request = env.cluster[fills[index].port].make_request(
-          OP_WRITE_BACK, fills[index].line);
-      env.cluster[request.port].submit(request);
+      sal_tb_cluster owner = env.cluster[fills[index].port];
+      sal_tb_request request = owner.make_request(OP_WRITE_BACK, fills[index].line);
+      owner.submit(request);
       backs.push_back(request);
     end
     flood_start = current_edge;
@@ -438,14 +460,15 @@ package sal_review_test_pkg;
     if (probe_read == null) tb_fail("the ReadOnce never read memory");
     wait_cycles = probe_read.valid_edge - probe.addr_valid_edge;
 
-    $display("WRITEBACK_FLOOD readonce_wait=%0d bound=%0d flood=%0d left_after_admission=%0d held=%0d",
-             wait_cycles, bound, flood_end - flood_start, flood_end - probe_read.valid_edge, held);
+    $display(
+        "WRITEBACK_FLOOD readonce_wait=%0d bound=%0d flood=%0d left_after_admission=%0d held=%0d",
+        wait_cycles, bound, flood_end - flood_start, flood_end - probe_read.valid_edge, held);
     if (held < NUM_TRACKERS - NUM_RESERVED)
-      tb_fail($sformatf("only %0d writebacks held when the ReadOnce came, the trackers were not full",
-                        held));
+      tb_fail($sformatf(
+              "only %0d writebacks held when the ReadOnce came, the trackers were not full", held));
     if (wait_cycles > longint'(bound))
-      tb_fail($sformatf("the ReadOnce waited %0d cycles for admission, above %0d", wait_cycles,
-                        bound));
+      tb_fail($sformatf(
+              "the ReadOnce waited %0d cycles for admission, above %0d", wait_cycles, bound));
     if (flood_end - probe_read.valid_edge < longint'(bound))
       tb_fail("the flood ended too soon after the ReadOnce to show the case");
     env.finish();
@@ -470,7 +493,7 @@ package sal_review_test_pkg;
   task automatic expect_not_drained(sal_tb_env env, int cluster, int cycles, string reason);
     bit     [NUM_CLUSTERS-1:0] drained;
     longint                    read_edge;
-    longint                    stop_edge = current_edge + cycles;
+    longint                    stop_edge = current_edge + longint'(cycles);
 
     while (current_edge < stop_edge) begin
       read_drained(env, drained, read_edge);
@@ -495,7 +518,8 @@ package sal_review_test_pkg;
 
     set_enables(env, '1);
     read_drained(env, drained, read_edge);
-    if (drained[cluster]) tb_fail($sformatf("DRAINED stays 1 for C%0d after its enable is set", cluster));
+    if (drained[cluster])
+      tb_fail($sformatf("DRAINED stays 1 for C%0d after its enable is set", cluster));
     env.wait_idle();
   endtask
 
@@ -522,6 +546,7 @@ package sal_review_test_pkg;
     sal_tb_request sync = new_request(0, OP_DVM_SYNC, '0, SYNC_ID, 0, 0);
     sal_tb_request complete;
     sal_tb_snoop   finish_snoop;
+    sal_tb_snoop   forwarded;
     longint        start_edge;
     longint        drained_edge;
     int            origin_log = env.cluster[0].snoop_log.size();
@@ -530,7 +555,7 @@ package sal_review_test_pkg;
     env.cluster[1].ar_valid_percent = 0;
     if (clear_point == CLEAR_BEFORE_FORWARD)
       for (int cluster = 1; cluster < NUM_CLUSTERS; cluster++)
-      env.cluster[cluster].ac_ready_percent = 0;
+        env.cluster[cluster].ac_ready_percent = 0;
     if (clear_point == CLEAR_AFTER_FORWARD) begin
       env.cluster[1].snoop_delay_min = 100;
       env.cluster[1].snoop_delay_max = 100;
@@ -551,12 +576,15 @@ package sal_review_test_pkg;
       end
       CLEAR_AFTER_FORWARD: begin
         start_edge = current_edge;
-        while (find_snoop_op(env, 1, SNP_DVM_SYNC, target_log) == null) begin
+        forwarded  = null;
+        while (forwarded == null) begin
           env.wait_edges(1);
+          forwarded = find_snoop_op(env, 1, SNP_DVM_SYNC, target_log);
           check_timeout(start_edge, 2000, "the Sync was not forwarded to C1");
         end
         set_enables(env, 4'hE);
         if (sync.done) tb_fail("the Sync was answered before C1 sent its CR");
+        expect_not_drained(env, 0, 60, "its Sync waits for the CR of C1");
       end
       default: begin
         env.wait_done(sync);
@@ -594,6 +622,9 @@ package sal_review_test_pkg;
       target_log          = env.cluster[1].snoop_log.size();
       env.cluster[0].submit(sync);
       env.wait_acked(sync);
+
+      // The cluster model expects a DVM Complete after any Sync response,
+      // including this SLVERR, so the count is taken back here.
       env.cluster[0].dvm_complete_expected--;
       if (find_snoop_op(env, 1, SNP_DVM_SYNC, target_log) != null)
         tb_fail("a refused Sync was forwarded to C1");
@@ -632,8 +663,12 @@ package sal_review_test_pkg;
     end while (finish_snoop == null || !finish_snoop.cr_taken);
     if (finish_snoop.valid_edge <= complete.issue_edge)
       tb_fail("C0 got DVM Complete before C1 sent its own");
-    tb_note($sformatf("target drain: C1 DVM Complete at %0d, drained read at %0d, C0 CR at %0d",
-                      complete.issue_edge, drained_edge, finish_snoop.cr_edge));
+    tb_note($sformatf(
+            "target drain: C1 DVM Complete at %0d, drained read at %0d, C0 CR at %0d",
+            complete.issue_edge,
+            drained_edge,
+            finish_snoop.cr_edge
+            ));
     enable_all(env, 1);
   endtask
 
@@ -666,11 +701,12 @@ package sal_review_test_pkg;
     env.set_snoop_delay(1, 24);
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) env.cluster[cluster].ack_delay_max = 4;
     start(env);
+    settle(env);
 
     // Bursts on one line, C0 handshaken after every I/O request
     for (int round = 0; round < rounds; round++) begin
       line_t         line = 34'h0_C000 + line_t'(round);
-      sal_tb_request reads[$];
+      sal_tb_request reads                              [$];
 
       for (int io = 0; io < NUM_IO_PORTS; io++)
       for (int index = 0; index < burst; index++) begin
@@ -685,9 +721,10 @@ package sal_review_test_pkg;
       foreach (reads[index]) env.wait_done(reads[index]);
 
       for (int io = 0; io < NUM_IO_PORTS; io++) begin
+        int port = io_port(io);
         int ahead = 0;
         foreach (reads[index])
-        if (reads[index].port == io_port(io) && reads[index].done_edge < request.first_response_edge)
+        if (reads[index].port == port && reads[index].done_edge < request.first_response_edge)
           ahead++;
         tb_note($sformatf("round %0d: %0d reads of IO%0d served ahead of C0", round, ahead, io));
         if (ahead > IO_LINE_LIMIT)
@@ -724,13 +761,13 @@ package sal_review_test_pkg;
     env.wait_idle();
 
     for (int io = 0; io < NUM_IO_PORTS; io++)
-    if (env.io[io].max_completion > io_worst) io_worst = env.io[io].max_completion;
+      if (env.io[io].max_completion > io_worst) io_worst = env.io[io].max_completion;
     $display("IO_LINE_LIMIT cluster_max=%0d bound=%0d io_max=%0d io_bound=%0d", cluster_worst,
              BOUND_ADMITTED, io_worst, BOUND_HELD);
-    if (cluster_worst > BOUND_ADMITTED)
-      tb_fail($sformatf("C0 waited %0d cycles on the hot line, above %0d", cluster_worst,
-                        BOUND_ADMITTED));
-    if (io_worst > BOUND_HELD)
+    if (cluster_worst > longint'(BOUND_ADMITTED))
+      tb_fail($sformatf(
+              "C0 waited %0d cycles on the hot line, above %0d", cluster_worst, BOUND_ADMITTED));
+    if (io_worst > longint'(BOUND_HELD))
       tb_fail($sformatf("an I/O read took %0d cycles, above %0d", io_worst, BOUND_HELD));
     env.finish();
   endtask
@@ -742,6 +779,7 @@ package sal_review_test_pkg;
   task automatic test_readclean_hit_ud(sal_tb_env env);
     sal_tb_request request;
     line_data_t    dirty;
+    int            writes_before;
 
     start(env);
     for (int phase = 0; phase < 2; phase++) begin
@@ -749,18 +787,22 @@ package sal_review_test_pkg;
 
       env.cluster[0].policy = phase == 0 ? SNOOP_POLICY_PASS : SNOOP_POLICY_KEEP;
       make_unique(env, 0, line, 1'b1);
-      dirty   = env.cluster[0].data_of(line);
-      request = env.cluster[1].make_request(OP_READ_CLEAN, line);
+      dirty         = env.cluster[0].data_of(line);
+      writes_before = memory_writes_of(env, line);
+      request       = env.cluster[1].make_request(OP_READ_CLEAN, line);
       env.transact(request);
 
       // C0 stays marked, so the grant is shared and clean
       expect_resp(request, 1'b1, 1'b0);
       expect_data(request, dirty, "ReadClean of a dirty line");
       expect_state(env, 1, line, STATE_SC);
-      env.wait_idle();
       if (phase == 0) begin
-        if (dirty_owners(env, line) != 0) tb_fail("a dirty owner remains after PassDirty to the home");
-        if (env.memory.peek(line) != dirty) tb_fail("the passed dirty data was not written to memory");
+        if (dirty_owners(env, line) != 0)
+          tb_fail("a dirty owner remains after PassDirty to the home");
+        wait_line_written(env, line, writes_before);
+        env.wait_idle();
+        if (env.memory.peek(line) != dirty)
+          tb_fail("the passed dirty data was not written to memory");
       end else begin
         expect_state(env, 0, line, STATE_SD);
       end
@@ -774,8 +816,8 @@ package sal_review_test_pkg;
 
   task automatic test_readunique_slow_snoop(sal_tb_env env);
     line_t         line = 34'h0_D200;
-    line_t         fillers  [$];
-    sal_tb_request readers  [$];
+    line_t         fillers           [$];
+    sal_tb_request readers           [$];
     sal_tb_request request;
     sal_tb_snoop   slow;
     sal_tb_snoop   fast;
@@ -784,7 +826,7 @@ package sal_review_test_pkg;
     int            fast_log;
 
     for (int index = 0; index < SNOOPS_IN_FLIGHT - 1; index++)
-    fillers.push_back(34'h0_D210 + line_t'(index));
+      fillers.push_back(34'h0_D210 + line_t'(index));
     env.cluster[0].policy = SNOOP_POLICY_KEEP;
     env.cluster[1].policy = SNOOP_POLICY_KEEP;
     start(env);
@@ -822,9 +864,9 @@ package sal_review_test_pkg;
               slow.cr_edge
               ));
     tb_note($sformatf(
-            "C0 CR at %0d, first R beat at %0d, C1 CR at %0d, last R beat at %0d",
-            fast.cr_edge,
-            request.first_response_edge,
+            "C0 first CD at %0d, first RVALID at %0d, C1 CR at %0d, last R beat at %0d",
+            fast.first_cd_edge,
+            request.first_r_valid_edge,
             slow.cr_edge,
             request.done_edge
             ));
@@ -832,6 +874,14 @@ package sal_review_test_pkg;
     expect_state(env, 1, line, STATE_I);
     expect_resp(request, 1'b0, 1'b0);
     foreach (readers[index]) env.wait_acked(readers[index]);
+
+    // The beats before the last still go out as soon as C0 has supplied them
+    if (fast.first_cd_edge < 0) tb_fail("C0 returned no data for the ReadUnique");
+    if (request.first_r_valid_edge - fast.first_cd_edge > 3)
+      tb_fail($sformatf(
+              "the first R beat waited %0d edges after the first CD beat of C0, above 3",
+              request.first_r_valid_edge - fast.first_cd_edge
+              ));
     env.finish();
   endtask
 
@@ -840,18 +890,19 @@ package sal_review_test_pkg;
   // ==========================================================================
 
   task automatic test_drain_writeback(sal_tb_env env);
-    int                        line_count = 16;
-    sal_tb_request             fills       [$];
-    sal_tb_request             backs       [$];
-    sal_tb_request             readers     [$];
-    bit     [NUM_CLUSTERS-1:0] drained;
-    longint                    read_edge;
-    longint                    start_edge;
-    int                        unissued = 0;
+    int                               line_count = 16;
+    sal_tb_request                    fills           [$];
+    sal_tb_request                    backs           [$];
+    sal_tb_request                    readers         [$];
+    bit            [NUM_CLUSTERS-1:0] drained;
+    longint                           read_edge;
+    longint                           start_edge;
+    int                               unissued = 0;
 
     start(env);
     for (int index = 0; index < line_count; index++) begin
-      sal_tb_request request = env.cluster[0].make_request(OP_READ_UNIQUE, 34'h0_E000 + line_t'(index));
+      line_t         line = 34'h0_E000 + line_t'(index);
+      sal_tb_request request = env.cluster[0].make_request(OP_READ_UNIQUE, line);
       env.cluster[0].submit(request);
       fills.push_back(request);
     end
@@ -887,11 +938,11 @@ package sal_review_test_pkg;
       if (drained[0])
         foreach (backs[index])
         if (!backs[index].acked || backs[index].ack_edge > read_edge)
-          tb_fail($sformatf("DRAINED reads 1 for C0 before the WACK of %s", backs[index].describe()));
+          tb_fail($sformatf("C0 drained before the WACK of %s", backs[index].describe()));
     end while (!drained[0]);
     foreach (readers[index]) env.wait_acked(readers[index]);
     foreach (backs[index]) env.wait_acked(backs[index]);
-    tb_note($sformatf("%0d writebacks were not yet accepted when the enable was cleared", unissued));
+    tb_note($sformatf("%0d writebacks were still at C0 when its enable was cleared", unissued));
 
     env.memory.write_latency_min = 4;
     env.memory.write_latency_max = 24;
@@ -904,12 +955,12 @@ package sal_review_test_pkg;
   // ==========================================================================
 
   task automatic test_victim_nosnoop(sal_tb_env env);
-    int            set = 11'h3C1;
-    line_t         held       [$];
-    line_t         fresh      [$];
-    sal_tb_request fills      [$];
-    sal_tb_request no_snoops  [$];
-    sal_tb_request readers    [$];
+    int            set = 'h3C1;
+    line_t         held        [$];
+    line_t         fresh       [$];
+    sal_tb_request fills       [$];
+    sal_tb_request no_snoops   [$];
+    sal_tb_request readers     [$];
     longint        start_edge;
     int            read_start;
     int            log_start;
@@ -932,16 +983,20 @@ package sal_review_test_pkg;
     // A ReadNoSnoop reading memory on every line of the set
     read_start = env.memory.read_log.size();
     foreach (held[index]) begin
-      sal_tb_request request = new_request(io_port(index % NUM_IO_PORTS), OP_READ_NO_SNOOP,
-                                           held[index], 8'(index / NUM_IO_PORTS));
+      int                  port = io_port(index % NUM_IO_PORTS);
+      bit            [7:0] id = 8'(index / NUM_IO_PORTS);
+      sal_tb_request       request = new_request(port, OP_READ_NO_SNOOP, held[index], id);
       env.port[request.port].submit(request);
       no_snoops.push_back(request);
     end
     start_edge = current_edge;
-    foreach (held[index])
-    while (find_memory_read(env, held[index], read_start) == null) begin
-      env.wait_edges(1);
-      check_timeout(start_edge, 2000, "the ReadNoSnoop requests did not all reach memory");
+    foreach (held[index]) begin
+      sal_tb_mem_read read = find_memory_read(env, held[index], read_start);
+      while (read == null) begin
+        env.wait_edges(1);
+        read = find_memory_read(env, held[index], read_start);
+        check_timeout(start_edge, 2000, "the ReadNoSnoop requests did not all reach memory");
+      end
     end
 
     // New lines in the full set evict the lines under the ReadNoSnoops
@@ -1021,13 +1076,132 @@ package sal_review_test_pkg;
     start(env);
 
     for (int first_beat = 0; first_beat < BEATS_PER_LINE; first_beat++)
-    for (int last_beat = first_beat; last_beat < BEATS_PER_LINE; last_beat++)
-    forward_case(env, io_port(0), 34'h0_F000 + line_t'(index++), first_beat, last_beat, worst);
+      for (int last_beat = first_beat; last_beat < BEATS_PER_LINE; last_beat++)
+        forward_case(env, io_port(0), 34'h0_F000 + line_t'(index++), first_beat, last_beat, worst);
     for (int first_beat = 0; first_beat < BEATS_PER_LINE; first_beat++)
-    forward_case(env, 0, 34'h0_F000 + line_t'(index++), first_beat, BEATS_PER_LINE - 1, worst);
+      forward_case(env, 0, 34'h0_F000 + line_t'(index++), first_beat, BEATS_PER_LINE - 1, worst);
 
     $display("FORWARD_OFFSETS cd_to_rvalid=%0d target=3", worst);
     if (worst > 3) tb_fail($sformatf("forwarding took %0d edges, above 3", worst));
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // CleanUnique that loses its copy in the queue (DR2, race rule 2)
+  // ==========================================================================
+
+  task automatic test_cleanunique_lost_copy(sal_tb_env env);
+    line_t         lost_line = 34'h0_D300;
+    line_t         kept_line = 34'h0_D301;
+    sal_tb_request winner;
+    sal_tb_request loser;
+    sal_tb_request request;
+    sal_tb_snoop   snoop;
+    int            log_start;
+
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
+      env.cluster[cluster].policy = SNOOP_POLICY_KEEP;
+    start(env);
+
+    // C1 wins the line and dirties it
+    read_shared(env, 0, lost_line, request);
+    read_shared(env, 1, lost_line, request);
+    log_start = env.cluster[1].snoop_log.size();
+    winner = env.cluster[1].make_request(OP_CLEAN_UNIQUE, lost_line);
+    loser = env.cluster[0].make_request(OP_CLEAN_UNIQUE, lost_line);
+    env.cluster[1].submit(winner);
+    wait_issued(env, winner);
+    env.cluster[0].submit(loser);
+    env.wait_done(winner);
+    if (winner.beats_received != 1) tb_fail($sformatf("%s returned data", winner.describe()));
+
+    // C1 stores in the cycle of its RACK, ahead of any snoop for the loser
+    while (!winner.acked) env.wait_edges(1);
+    env.cluster[1].store(lost_line, env.cluster[1].rng.line_data(), '1);
+    env.wait_acked(loser);
+
+    // The loser is served as ReadUnique and takes the dirty line
+    snoop = find_snoop(env, 1, lost_line, log_start);
+    if (snoop == null || snoop.op != SNP_READ_UNIQUE)
+      tb_fail($sformatf("C1 was not snooped with SNP_READ_UNIQUE for %s", loser.describe()));
+    if (loser.beats_received != BEATS_PER_LINE)
+      tb_fail($sformatf(
+              "%s returned %0d beats after losing its copy", loser.describe(), loser.beats_received
+              ));
+    expect_resp(loser, 1'b0, 1'b1);
+    expect_state(env, 0, lost_line, STATE_UD);
+    expect_state(env, 1, lost_line, STATE_I);
+
+    // One-holder variant: C0 is the only holder and a ReadShared queued
+    // ahead of its CleanUnique snoops it. The random policy may drop the line
+    // on that snoop, and the outstanding CleanUnique is what keeps it.
+    read_shared(env, 0, kept_line, request);
+    read_shared(env, 1, kept_line, request);
+    env.transact(env.cluster[1].make_request(OP_EVICT, kept_line));
+    env.cluster[0].policy = SNOOP_POLICY_RANDOM;
+    log_start             = env.cluster[0].snoop_log.size();
+    request               = env.cluster[2].make_request(OP_READ_SHARED, kept_line);
+    env.cluster[2].submit(request);
+    wait_issued(env, request);
+    loser = env.cluster[0].make_request(OP_CLEAN_UNIQUE, kept_line);
+    env.cluster[0].submit(loser);
+    env.wait_acked(request);
+    env.wait_acked(loser);
+    snoop = find_snoop(env, 0, kept_line, log_start);
+    if (snoop == null || snoop.op != SNP_READ_SHARED)
+      tb_fail("C0 was not snooped by the ReadShared queued ahead of its CleanUnique");
+    if (loser.beats_received != 1)
+      tb_fail($sformatf("%s returned data although C0 kept its copy", loser.describe()));
+    expect_state(env, 0, kept_line, STATE_UC);
+    expect_state(env, 2, kept_line, STATE_I);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Full sets, dirty victims and writebacks on the same lines (DR3)
+  // ==========================================================================
+
+  task automatic test_victim_reserve(sal_tb_env env);
+    int sets[4] = '{'h101, 'h102, 'h203, 'h304};
+    int miss_count = (NUM_TRACKERS - NUM_RESERVED) / 4;
+    line_t held[$];
+    sal_tb_request fills[$];
+    sal_tb_request traffic[$];
+    int victims = 0;
+
+    foreach (sets[index])
+      for (int tag = 1; tag <= SF_WAYS; tag++) held.push_back(set_line(sets[index], tag));
+    start(env);
+
+    // C1 owns every way of four sets, dirty
+    foreach (held[index]) begin
+      sal_tb_request request = env.cluster[1].make_request(OP_READ_UNIQUE, held[index]);
+      env.cluster[1].submit(request);
+      fills.push_back(request);
+    end
+    foreach (fills[index]) begin
+      env.wait_acked(fills[index]);
+      env.cluster[1].store(fills[index].line, env.cluster[1].rng.line_data(), '1);
+    end
+
+    // Misses that need victims and writebacks of the victim lines, together
+    foreach (sets[index])
+      for (int tag = 0; tag < miss_count; tag++) begin
+        line_t         fresh = set_line(sets[index], SF_WAYS + 1 + tag);
+        sal_tb_request miss = env.cluster[0].make_request(OP_READ_SHARED, fresh);
+        sal_tb_request back = env.cluster[1].make_request(OP_WRITE_BACK, held[index*SF_WAYS+tag]);
+        env.cluster[0].submit(miss);
+        env.cluster[1].submit(back);
+        traffic.push_back(miss);
+        traffic.push_back(back);
+      end
+    foreach (traffic[index]) env.wait_acked(traffic[index], 40000);
+
+    foreach (env.cluster[1].snoop_log[index])
+      if (env.cluster[1].snoop_log[index].op == SNP_CLEAN_INVALID) victims++;
+    $display("VICTIM_RESERVE misses=%0d writebacks=%0d victim_snoops=%0d", traffic.size() / 2,
+             traffic.size() / 2, victims);
+    if (victims == 0) tb_fail("no filter victim was made, so the case was not reached");
     env.finish();
   endtask
 
@@ -1044,11 +1218,13 @@ package sal_review_test_pkg;
       "writeback_flood":             test_writeback_flood(env);
       "dvm_sync_drain":              test_dvm_sync_drain(env);
       "io_line_limit":               test_io_line_limit(env);
-      "readclean_hit_ud":            test_readclean_hit_ud(env);
+      "readclean_hit_ud_memory":     test_readclean_hit_ud(env);
       "readunique_slow_snoop":       test_readunique_slow_snoop(env);
       "drain_writeback":             test_drain_writeback(env);
       "victim_nosnoop":              test_victim_nosnoop(env);
       "forward_offsets":             test_forward_offsets(env);
+      "cleanunique_lost_copy_queue": test_cleanunique_lost_copy(env);
+      "victim_reserve":              test_victim_reserve(env);
       default:                       found = 1'b0;
     endcase
   endtask

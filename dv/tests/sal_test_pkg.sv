@@ -9,7 +9,7 @@ package sal_test_pkg;
   localparam int SF_SETS_FULL = 2048;
 
   // ==========================================================================
-  // Helpers
+  // Common steps
   // ==========================================================================
 
   task automatic start(sal_tb_env env);
@@ -33,15 +33,7 @@ package sal_test_pkg;
     cache_state_e seen = env.cluster[cluster].state_of(line);
     if (seen != state)
       tb_fail($sformatf(
-              "C%0d holds line 0x%0h in %s, expected %s",
-              cluster,
-              line,
-              state_name(
-                  seen
-              ),
-              state_name(
-                  state
-              )
+              "C%0d holds line 0x%0h in %s, expected %s", cluster, line, seen.name(), state.name()
               ));
   endfunction
 
@@ -92,22 +84,27 @@ package sal_test_pkg;
 
   task automatic run_test(string name, sal_tb_env env);
     case (name)
-      "readshared_cold_miss": test_readshared_cold_miss(env);
-      "readshared_hit_uc":    test_readshared_hit_uc(env);
-      "readshared_hit_ud":    test_readshared_hit_ud(env);
+      "readshared_cold_miss":     test_readshared_cold_miss(env);
+      "readshared_hit_uc":        test_readshared_hit_uc(env);
+      "readshared_hit_ud":        test_readshared_hit_ud(env);
       "readunique_dirty_forward": test_readunique_dirty_forward(env);
-      "latency":              test_latency(env);
-      "readshared_random":    test_readshared_random(env, 1'b0);
-      "readonce_io_random":   test_readshared_random(env, 1'b1);
-      "ack_order":            test_ack_order(env);
-      "same_id_order":        test_same_id_order(env);
-      "register_id":          test_register_id(env);
-      "reset_first_access":   test_reset_first_access(env);
-      "reset_mid_traffic":    test_reset_mid_traffic(env);
-      "coherent_mixed_random": test_coherent_mixed_random(env);
-      "hammer":               test_hammer(env);
-      "bandwidth":            test_bandwidth(env);
-      default:                tb_fail($sformatf("unknown test %s", name));
+      "latency":                  test_latency(env);
+      "readshared_random":        test_readshared_random(env, 1'b0);
+      "readonce_io_random":       test_readshared_random(env, 1'b1);
+      "ack_order":                test_ack_order(env);
+      "same_id_order":            test_same_id_order(env);
+      "register_id":              test_register_id(env);
+      "error_log":                test_error_log(env);
+      "readclean_hit_ud":         test_readclean_hit_ud(env);
+      "writeunique_partial_sd":   test_writeunique_partial_sd(env);
+      "cleanunique_lost_copy":    test_cleanunique_lost_copy(env);
+      "victim_random":            test_victim_random(env);
+      "reset_first_access":       test_reset_first_access(env);
+      "reset_mid_traffic":        test_reset_mid_traffic(env);
+      "coherent_mixed_random":    test_coherent_mixed_random(env);
+      "hammer":                   test_hammer(env);
+      "bandwidth":                test_bandwidth(env);
+      default:                    tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
 
@@ -243,6 +240,127 @@ package sal_test_pkg;
   endtask
 
   // ==========================================================================
+  // Corner cases of the requirements
+  // ==========================================================================
+
+  // ReadClean may not take dirty data, so a holder that passes it leaves the
+  // home to write it to memory, and a holder that keeps it stays the owner.
+  task automatic test_readclean_hit_ud(sal_tb_env env);
+    line_t         line;
+    sal_tb_request request;
+
+    start(env);
+    for (int phase = 0; phase < 2; phase++) begin
+      line = 34'h0_1400 + 34'(phase);
+      env.cluster[1].policy = phase == 0 ? SNOOP_POLICY_KEEP : SNOOP_POLICY_PASS;
+      make_unique(env, 1, line, 1'b1);
+      request = env.cluster[0].make_request(OP_READ_CLEAN, line);
+      env.transact(request);
+      if (request.read_resp.pass_dirty) tb_fail("ReadClean granted PassDirty");
+      if (is_dirty_state(env.cluster[0].state_of(line))) tb_fail("ReadClean left a dirty copy");
+      if (phase == 0) expect_state(env, 1, line, STATE_SD);
+      if (phase == 1 && dirty_owners(env, line) != 0)
+        tb_fail("a passed dirty line still has an owner after ReadClean");
+      if (phase == 1) begin
+        env.wait_edges(100);
+        if (memory_writes_of(env, line) != 1)
+          tb_fail("the dirty data ReadClean could not take was not written to memory");
+      end
+    end
+    env.finish();
+  endtask
+
+  // A partial WriteUnique over a SharedDirty line merges its bytes into the
+  // snooped dirty data, and the next reader sees the merged line.
+  task automatic test_writeunique_partial_sd(sal_tb_env env);
+    line_t         line;
+    sal_tb_request request;
+
+    env.cluster[1].policy = SNOOP_POLICY_KEEP;
+    start(env);
+    for (int round = 0; round < 4; round++) begin
+      line = 34'h0_1500 + 34'(round);
+      make_unique(env, 1, line, 1'b1);
+      read_shared(env, 2, line, request);
+      expect_state(env, 1, line, STATE_SD);
+
+      request = env.io[round%NUM_IO_PORTS].make_request(OP_WRITE_UNIQUE, line);
+      request.first_beat = round;
+      request.last_beat = BEATS_PER_LINE - 1;
+      request.write_data = env.io[0].rng.line_data();
+      request.write_strobe = beat_mask(round, BEATS_PER_LINE - 1) & env.io[0].random_strobe();
+      request.write_strobe[round*STRB_WIDTH+:4] = 4'hf;
+      env.transact(request);
+      expect_state(env, 1, line, STATE_I);
+      expect_state(env, 2, line, STATE_I);
+
+      read_shared(env, 3, line, request);
+    end
+    env.finish();
+  endtask
+
+  // Two clusters hold a line shared and both issue CleanUnique. The loser has
+  // lost its copy and gets the whole line as for ReadUnique.
+  task automatic test_cleanunique_lost_copy(sal_tb_env env);
+    line_t         line;
+    sal_tb_request request;
+    sal_tb_request winner;
+    sal_tb_request loser;
+    int            whole_lines = 0;
+
+    env.cluster[0].policy = SNOOP_POLICY_KEEP;
+    env.cluster[1].policy = SNOOP_POLICY_KEEP;
+    start(env);
+    for (int round = 0; round < 8; round++) begin
+      line = 34'h0_1600 + 34'(round);
+      read_shared(env, 0, line, request);
+      read_shared(env, 1, line, request);
+      winner = env.cluster[1].make_request(OP_CLEAN_UNIQUE, line);
+      loser  = env.cluster[0].make_request(OP_CLEAN_UNIQUE, line);
+      env.cluster[1].submit(winner);
+      if (round % 2 == 1) env.wait_edges(2);
+      env.cluster[0].submit(loser);
+      env.wait_acked(winner);
+      env.wait_acked(loser);
+      if (loser.beats_received == BEATS_PER_LINE || winner.beats_received == BEATS_PER_LINE)
+        whole_lines++;
+      if (!is_unique_state(
+              env.cluster[0].state_of(line)
+          ) && !is_unique_state(
+              env.cluster[1].state_of(line)
+          ))
+        tb_fail($sformatf("no cluster holds line 0x%0h unique after the race", line));
+    end
+    tb_note($sformatf("%0d of 8 CleanUnique requests were performed as ReadUnique", whole_lines));
+    if (whole_lines == 0) tb_fail("no CleanUnique lost its copy in the queue");
+    env.finish();
+  endtask
+
+  // Random traffic on lines that share one filter set, so that allocations
+  // make victims while requests to the victim lines are in flight.
+  task automatic test_victim_random(sal_tb_env env);
+    line_t lines[$];
+
+    for (int index = 0; index < 24; index++) lines.push_back(34'h0_b000 + 34'(index) * 34'd2048);
+    env.set_backpressure(80);
+    env.set_snoop_delay(1, 12);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].line_set       = lines;
+      env.cluster[cluster].issue_percent  = 30;
+      env.cluster[cluster].store_percent  = 20;
+      env.cluster[cluster].keep_snoop_log = 1'b0;
+    end
+    for (int index = 0; index < NUM_IO_PORTS; index++) begin
+      env.io[index].line_set      = lines;
+      env.io[index].issue_percent = 10;
+    end
+    start(env);
+    env.set_traffic(1'b1);
+    while (env.completed() < 3000) env.wait_edges(100);
+    env.finish();
+  endtask
+
+  // ==========================================================================
   // Latency targets
   // ==========================================================================
 
@@ -321,10 +439,13 @@ package sal_test_pkg;
         tb_fail($sformatf(
                 "AC named beat %0d for a read from beat %0d", snoop.first_beat, request.first_beat
                 ));
-      tb_note($sformatf("%s: AC valid at %0d, first CD at %0d, RVALID at %0d", request.describe(),
-                        snoop.valid_edge - request.issue_edge,
-                        snoop.first_cd_edge - request.issue_edge,
-                        request.first_r_valid_edge - request.issue_edge));
+      tb_note($sformatf(
+              "%s: AC valid at %0d, first CD at %0d, RVALID at %0d",
+              request.describe(),
+              snoop.valid_edge - request.issue_edge,
+              snoop.first_cd_edge - request.issue_edge,
+              request.first_r_valid_edge - request.issue_edge
+              ));
       if (step == 0) hit_latency = int'(snoop.valid_edge - request.issue_edge);
       if (request.first_r_valid_edge - snoop.first_cd_edge > longint'(forward_latency))
         forward_latency = int'(request.first_r_valid_edge - snoop.first_cd_edge);
@@ -437,10 +558,10 @@ package sal_test_pkg;
   // ==========================================================================
 
   task automatic test_hammer(sal_tb_env env);
-    line_t  lines[$];
-    line_t  no_snoop_lines[$];
+    line_t lines[$];
+    line_t no_snoop_lines[$];
     longint worst = 0;
-    string  worst_request;
+    string worst_request;
 
     for (int index = 0; index < 8; index++) lines.push_back(34'h0_9000 + 34'(index));
     for (int index = 0; index < 2; index++) no_snoop_lines.push_back(34'h0_9800 + 34'(index));
@@ -453,11 +574,11 @@ package sal_test_pkg;
     env.memory.write_latency_max = 28;
     env.set_snoop_delay(1, 24);
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      env.cluster[cluster].line_set        = lines;
-      env.cluster[cluster].issue_percent   = 50;
-      env.cluster[cluster].store_percent   = 20;
-      env.cluster[cluster].ack_delay_max   = 4;
-      env.cluster[cluster].keep_snoop_log  = 1'b0;
+      env.cluster[cluster].line_set       = lines;
+      env.cluster[cluster].issue_percent  = 50;
+      env.cluster[cluster].store_percent  = 20;
+      env.cluster[cluster].ack_delay_max  = 4;
+      env.cluster[cluster].keep_snoop_log = 1'b0;
     end
     for (int index = 0; index < NUM_IO_PORTS; index++) begin
       env.io[index].line_set        = lines;
@@ -568,7 +689,7 @@ package sal_test_pkg;
     line_t         slow_line = 34'h0_4000;
     line_t         fast_line = 34'h0_4101;
     line_t         dirty_line = 34'h0_4202;
-    sal_tb_request reads[2];
+    sal_tb_request reads                   [2];
     sal_tb_request first;
     sal_tb_request second;
     sal_tb_request chaser;
@@ -739,6 +860,95 @@ package sal_test_pkg;
     env.apb.read(REG_ID, value);
     if (value !== SAL_ID_VALUE)
       tb_fail($sformatf("ID register reads 0x%08h, expected 0x%08h", value, SAL_ID_VALUE));
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Error responses, error log and interrupt
+  // ==========================================================================
+
+  task automatic expect_register(sal_tb_env env, logic [APB_ADDR_WIDTH-1:0] addr,
+                                 logic [APB_DATA_WIDTH-1:0] mask,
+                                 logic [APB_DATA_WIDTH-1:0] expected, string name);
+    logic [APB_DATA_WIDTH-1:0] value;
+    env.apb.read(addr, value);
+    if ((value & mask) !== expected)
+      tb_fail($sformatf(
+              "%s reads 0x%08h, expected 0x%08h under mask 0x%08h", name, value, expected, mask));
+  endtask
+
+  task automatic dump_error_registers(sal_tb_env env);
+    logic [APB_DATA_WIDTH-1:0] values[5];
+    env.apb.read(REG_ERROR_INFO, values[0]);
+    env.apb.read(REG_ERROR_ADDR_LO, values[1]);
+    env.apb.read(REG_ERROR_ADDR_HI, values[2]);
+    env.apb.read(REG_ERROR_COUNT, values[3]);
+    env.apb.read(REG_IRQ_STATUS, values[4]);
+    tb_note($sformatf(
+            "error registers: info 0x%08h addr 0x%08h_%08h count %0d irq status 0x%0h",
+            values[0],
+            values[2],
+            values[1],
+            values[3],
+            values[4]
+            ));
+  endtask
+
+  task automatic test_error_log(sal_tb_env env);
+    line_t                              line = 34'h0_a000;
+    logic          [    ADDR_WIDTH-1:0] addr;
+    logic          [APB_DATA_WIDTH-1:0] info;
+    sal_tb_request                      request;
+
+    start(env);
+    expect_register(env, REG_ERROR_INFO, '1, '0, "ERROR_INFO after reset");
+    expect_register(env, REG_ERROR_COUNT, '1, '0, "ERROR_COUNT after reset");
+
+    // Memory read error: SLVERR on R, logged with the line address
+    env.memory.read_error_lines[line] = 1'b1;
+    request                           = env.cluster[0].make_request(OP_READ_SHARED, line);
+    request.error_expected            = 1'b1;
+    env.transact(request);
+    dump_error_registers(env);
+    addr = {line, 6'h0};
+    expect_register(env, REG_ERROR_INFO, 32'h0000_00f3, {24'h0, ERR_MEM_READ, 4'h1},
+                    "ERROR_INFO after a memory read error");
+    expect_register(env, REG_ERROR_ADDR_LO, '1, addr[31:0], "ERROR_ADDR_LO");
+    expect_register(env, REG_ERROR_ADDR_HI, 32'hff, {24'h0, addr[39:32]}, "ERROR_ADDR_HI");
+    expect_register(env, REG_ERROR_COUNT, '1, 32'h1, "ERROR_COUNT");
+    expect_register(env, REG_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS");
+    if (apb_vif.irq !== 1'b0) tb_fail("interrupt raised while disabled");
+
+    // The interrupt follows enable and status
+    env.apb.write(REG_IRQ_ENABLE, 32'h1);
+    env.wait_edges(3);
+    if (apb_vif.irq !== 1'b1) tb_fail("interrupt not raised with status and enable set");
+
+    // A request that fails its checks gets one SLVERR beat and counts as a second error
+    request                = env.io[0].make_request(OP_READ_ONCE, line + 1);
+    request.burst          = BURST_FIXED;
+    request.error_expected = 1'b1;
+    request.rejected       = 1'b1;
+    env.transact(request);
+    expect_register(env, REG_ERROR_INFO, 32'h0000_00f3, {24'h0, ERR_MEM_READ, 4'h3},
+                    "ERROR_INFO after a second error");
+    expect_register(env, REG_ERROR_COUNT, '1, 32'h2, "ERROR_COUNT after a second error");
+
+    // Clearing the log, then the first error after the clear is the one logged
+    env.apb.write(REG_ERROR_INFO, 32'h1);
+    env.apb.write(REG_IRQ_STATUS, 32'h1);
+    env.wait_edges(3);
+    if (apb_vif.irq !== 1'b0) tb_fail("interrupt still raised after its status was cleared");
+    expect_register(env, REG_ERROR_COUNT, '1, 32'h0, "ERROR_COUNT after clear");
+    request                = env.io[0].make_request(OP_READ_ONCE, line + 1);
+    request.burst          = BURST_FIXED;
+    request.error_expected = 1'b1;
+    request.rejected       = 1'b1;
+    env.transact(request);
+    info = {11'h0, OP_READ_ONCE, 5'h0, 3'(NUM_CLUSTERS), ERR_BURST, 4'h1};
+    expect_register(env, REG_ERROR_INFO, 32'h001f_07f3, info, "ERROR_INFO after a burst error");
+    addr = {line + 34'h1, 6'h0};
+    expect_register(env, REG_ERROR_ADDR_LO, '1, addr[31:0], "ERROR_ADDR_LO after a burst error");
     env.finish();
   endtask
 
