@@ -37,6 +37,7 @@ module sal_data_buffer
 
     input  logic                                i_stream_valid,
     output logic                                o_stream_ready,
+    output logic             [   NUM_PORTS-1:0] o_stream_room,
     input  sal_read_stream_t                    i_stream,
     input  logic                                i_mbd_stream_valid,
     output logic                                o_mbd_stream_ready,
@@ -55,7 +56,7 @@ module sal_data_buffer
   localparam int NUM_DRAINS = 2;
   localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
   localparam int W_STAGE_DEPTH = 2;
-  localparam int STREAM_DEPTH = 4;
+  localparam int STREAM_DEPTH = 6;
 
   // Writers: W ports, then snoop data, then fills
   localparam int SNOOP_BASE = NUM_PORTS;
@@ -467,6 +468,7 @@ module sal_data_buffer
         .i_rst_n                (i_rst_n),
         .i_stream_valid         (stream_push[port]),
         .o_stream_ready         (stream_room[port]),
+        .o_stream_room          (o_stream_room[port]),
         .i_stream               (stream_entry[port]),
         .o_fetch_tracker        (fetch_tracker[port]),
         .o_fetch_beat           (fetch_beat[port]),

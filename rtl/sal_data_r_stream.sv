@@ -13,6 +13,7 @@ module sal_data_r_stream
 
     input  logic             i_stream_valid,
     output logic             o_stream_ready,
+    output logic             o_stream_room,
     input  sal_read_stream_t i_stream,
 
     output logic [TRACKER_WIDTH-1:0] o_fetch_tracker,
@@ -41,6 +42,7 @@ module sal_data_r_stream
 );
 
   localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
+  localparam int COUNT_WIDTH = $clog2(STREAM_DEPTH + 1);
 
   typedef struct packed {
     sal_r_t                   r;
@@ -53,15 +55,15 @@ module sal_data_r_stream
   // Stream queue
   // ==========================================================================
 
-  logic             head_valid;
+  logic                               head_valid;
   // The port field has already routed the stream here
   /* verilator lint_off UNUSEDSIGNAL */
-  sal_read_stream_t head;
+  sal_read_stream_t                   head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             head_pop;
+  logic                               head_pop;
 
-  // Unused count and index outputs are left open
-  /* verilator lint_off PINCONNECTEMPTY */
+  logic             [COUNT_WIDTH-1:0] stream_count;
+
   sal_fifo #(
       .T    (sal_read_stream_t),
       .DEPTH(STREAM_DEPTH)
@@ -74,9 +76,13 @@ module sal_data_r_stream
       .o_valid(head_valid),
       .i_ready(head_pop),
       .o_data (head),
-      .o_count()
+      .o_count(stream_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The table picks a stream only while two slots are free, because one
+  // stream from sal_mbd may still be pushed before its own arrives. Its
+  // stream register then never waits on a full port and blocks no other port.
+  assign o_stream_room = 32'(stream_count) <= STREAM_DEPTH - 2;
 
   // ==========================================================================
   // Fetch of the next beat

@@ -215,6 +215,7 @@ module sal_home_node
   sal_snoop_job_t                             snoop_job;
   logic                                       snoop_done_valid;
   sal_snoop_done_t                            snoop_done;
+  logic              [NUM_TRACKERS-1:0]       snoop_data_pending;
   logic                                       dvm_job_valid;
   logic                                       dvm_job_ready;
   sal_dvm_job_t                               dvm_job;
@@ -253,6 +254,7 @@ module sal_home_node
   // R streams and completions
   logic                                       stream_valid;
   logic                                       stream_ready;
+  logic              [NUM_PORTS-1:0]          stream_room;
   sal_read_stream_t                           stream;
   logic                                       mbd_stream_valid;
   logic                                       mbd_stream_ready;
@@ -354,6 +356,7 @@ module sal_home_node
     .o_snoop_job           (snoop_job),
     .i_snoop_done_valid    (snoop_done_valid),
     .i_snoop_done          (snoop_done),
+    .i_snoop_data_pending  (snoop_data_pending),
     .o_mem_request_valid   (mem_request_valid),
     .i_mem_request_ready   (mem_request_ready),
     .o_mem_request         (mem_request),
@@ -367,6 +370,7 @@ module sal_home_node
     .o_line_clear_tracker  (line_clear_tracker),
     .o_stream_valid        (stream_valid),
     .i_stream_ready        (stream_ready),
+    .i_stream_room         (stream_room),
     .o_stream              (stream),
     .o_stream_final        (stream_final),
     .i_read_done_valid     (read_done_valid),
@@ -440,6 +444,7 @@ module sal_home_node
     .i_job              (snoop_job),
     .o_done_valid       (snoop_done_valid),
     .o_done             (snoop_done),
+    .o_data_pending     (snoop_data_pending),
     .i_dvm_job_valid    (dvm_job_valid),
     .o_dvm_job_ready    (dvm_job_ready),
     .i_dvm_job          (dvm_job),
@@ -484,6 +489,7 @@ module sal_home_node
     .o_drain_data        (drain_data),
     .i_stream_valid      (stream_valid),
     .o_stream_ready      (stream_ready),
+    .o_stream_room       (stream_room),
     .i_stream            (stream),
     .i_mbd_stream_valid  (mbd_stream_valid),
     .o_mbd_stream_ready  (mbd_stream_ready),
@@ -613,5 +619,53 @@ module sal_home_node
     .i_error_valid         (error_valid),
     .i_error               (error)
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Output channels hold VALID and payload until taken
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_r_valid[port] && !port_r_ready[port] |=> port_r_valid[port] && $stable(port_r[port]))
+    else $error("sal_home_node: R on port %0d changed before it was taken", port);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_b_valid[port] && !port_b_ready[port] |=> port_b_valid[port] && $stable(port_b[port]))
+    else $error("sal_home_node: B on port %0d changed before it was taken", port);
+  end
+
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_cluster_ac_valid[cluster] && !i_cluster_ac_ready[cluster]
+        |=> o_cluster_ac_valid[cluster] && $stable(o_cluster_ac[cluster]))
+    else $error("sal_home_node: AC to cluster %0d changed before it was taken", cluster);
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_memory_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mem_ar_valid[bank] && !i_mem_ar_ready[bank] |=> o_mem_ar_valid[bank] && $stable(o_mem_ar[bank]))
+    else $error("sal_home_node: memory AR %0d changed before it was taken", bank);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mem_aw_valid[bank] && !i_mem_aw_ready[bank] |=> o_mem_aw_valid[bank] && $stable(o_mem_aw[bank]))
+    else $error("sal_home_node: memory AW %0d changed before it was taken", bank);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mem_w_valid[bank] && !i_mem_w_ready[bank] |=> o_mem_w_valid[bank] && $stable(o_mem_w[bank]))
+    else $error("sal_home_node: memory W %0d changed before it was taken", bank);
+
+    // Reads go to the port of their line interleave
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mem_ar_valid[bank] |-> o_mem_ar[bank].addr[LINE_OFFSET_WIDTH] == 1'(bank))
+    else $error("sal_home_node: memory AR %0d carries a line of the other port", bank);
+  end
+
+  // No requester transfer is accepted before the filter clear ends
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !filter_clear_done |-> !(|port_ar_ready) && !(|port_aw_ready) && !(|port_w_ready))
+  else $error("sal_home_node: requester READY during the filter clear");
+`endif
 
 endmodule

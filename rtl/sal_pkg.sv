@@ -323,10 +323,12 @@ package sal_pkg;
     logic [MAX_CLUSTERS-1:0]    targets;
   } sal_snoop_job_t;
 
+  // dirty_dropped marks dirty data in a response that was drained, not written
   typedef struct packed {
     logic [TRACKER_WIDTH-1:0] tracker;
     logic                     data_seen;
     logic                     pass_dirty_seen;
+    logic                     dirty_dropped;
     logic                     shared_seen;
     logic                     error_seen;
   } sal_snoop_done_t;

@@ -25,6 +25,7 @@ module sal_snoop_engine
     input  sal_snoop_job_t                     i_job,
     output logic                               o_done_valid,
     output sal_snoop_done_t                    o_done,
+    output logic            [NUM_TRACKERS-1:0] o_data_pending,
     input  logic                               i_dvm_job_valid,
     output logic                               o_dvm_job_ready,
     input  sal_dvm_job_t                       i_dvm_job,
@@ -133,8 +134,8 @@ module sal_snoop_engine
   logic          [NUM_CLUSTERS-1:0] snoop_error;
 
   // CR is always taken once out of reset (a drained cluster included)
-  logic                    active_r;
-  logic [NUM_CLUSTERS-1:0] cr_taken;
+  logic                             active_r;
+  logic          [NUM_CLUSTERS-1:0] cr_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -456,8 +457,10 @@ module sal_snoop_engine
 
   logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_r;
   logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_nxt;
+  logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] data_pending_r;
   logic [NUM_TRACKERS-1:0]                   data_seen_r;
   logic [NUM_TRACKERS-1:0]                   pass_dirty_r;
+  logic [NUM_TRACKERS-1:0]                   dirty_dropped_r;
   logic [NUM_TRACKERS-1:0]                   shared_r;
   logic [NUM_TRACKERS-1:0]                   error_r;
   logic [NUM_TRACKERS-1:0]                   done_ready_r;
@@ -465,6 +468,8 @@ module sal_snoop_engine
   logic [TRACKER_BITS-1:0]                   done_index;
   logic                                      done_any;
 
+  // A tracker is collated once every CR is in. CD beats still on their way
+  // are tracked apart, and the table keeps the line until they have landed.
   always_comb begin
     pending_nxt = pending_r;
     for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
@@ -473,11 +478,7 @@ module sal_snoop_engine
       end
       for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
         if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
-            !i_cr[cluster].resp.data_transfer && 32'(response_entry[cluster].id) == tracker) begin
-          pending_nxt[tracker][cluster] = 1'b0;
-        end
-        if (data_done_valid[cluster] && !data_done_entry[cluster].is_dvm &&
-            32'(data_done_entry[cluster].id) == tracker) begin
+            32'(response_entry[cluster].id) == tracker) begin
           pending_nxt[tracker][cluster] = 1'b0;
         end
       end
@@ -486,22 +487,49 @@ module sal_snoop_engine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r    <= '0;
-      claimed_r    <= '0;
-      data_seen_r  <= '0;
-      pass_dirty_r <= '0;
-      shared_r     <= '0;
-      error_r      <= '0;
-      done_ready_r <= '0;
+      data_pending_r <= '0;
+    end else begin
+      for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
+        for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+          if (data_done_valid[cluster] && !data_done_entry[cluster].is_dvm &&
+              32'(data_done_entry[cluster].id) == tracker) begin
+            data_pending_r[tracker][cluster] <= 1'b0;
+          end
+          if (response_valid[cluster] && i_cr[cluster].resp.data_transfer &&
+              !response_entry[cluster].is_dvm && 32'(response_entry[cluster].id) == tracker) begin
+            data_pending_r[tracker][cluster] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
+      o_data_pending[tracker] = data_pending_r[tracker] != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r       <= '0;
+      claimed_r       <= '0;
+      data_seen_r     <= '0;
+      pass_dirty_r    <= '0;
+      dirty_dropped_r <= '0;
+      shared_r        <= '0;
+      error_r         <= '0;
+      done_ready_r    <= '0;
     end else begin
       pending_r <= pending_nxt;
       for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
         if (job_accept && 32'(i_job.tracker) == tracker) begin
-          claimed_r[tracker]    <= 1'b0;
-          data_seen_r[tracker]  <= 1'b0;
-          pass_dirty_r[tracker] <= 1'b0;
-          shared_r[tracker]     <= 1'b0;
-          error_r[tracker]      <= 1'b0;
+          claimed_r[tracker]       <= 1'b0;
+          data_seen_r[tracker]     <= 1'b0;
+          pass_dirty_r[tracker]    <= 1'b0;
+          dirty_dropped_r[tracker] <= 1'b0;
+          shared_r[tracker]        <= 1'b0;
+          error_r[tracker]         <= 1'b0;
         end
         for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
           if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
@@ -512,6 +540,9 @@ module sal_snoop_engine
             end
             if (i_cr[cluster].resp.pass_dirty) begin
               pass_dirty_r[tracker] <= 1'b1;
+            end
+            if (i_cr[cluster].resp.pass_dirty && !response_write[cluster]) begin
+              dirty_dropped_r[tracker] <= 1'b1;
             end
             if (i_cr[cluster].resp.is_shared) begin
               shared_r[tracker] <= 1'b1;
@@ -554,6 +585,7 @@ module sal_snoop_engine
   assign o_done.tracker         = TRACKER_WIDTH'(done_index);
   assign o_done.data_seen       = data_seen_r[done_index];
   assign o_done.pass_dirty_seen = pass_dirty_r[done_index];
+  assign o_done.dirty_dropped   = dirty_dropped_r[done_index];
   assign o_done.shared_seen     = shared_r[done_index];
   assign o_done.error_seen      = error_r[done_index];
 
@@ -699,6 +731,7 @@ module sal_snoop_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_accept |-> 32'(i_job.tracker) < NUM_TRACKERS &&
                    pending_r[TRACKER_BITS'(i_job.tracker)] == '0 &&
+                   data_pending_r[TRACKER_BITS'(i_job.tracker)] == '0 &&
                    !done_ready_r[TRACKER_BITS'(i_job.tracker)])
   else $error("sal_snoop_engine: job for a tracker whose snoops are still open");
 

@@ -6,9 +6,11 @@ module sal_tracker_alloc
   import sal_pkg::*;
   import sal_tracker_pkg::*;
 #(
-    parameter int NUM_CLUSTERS  = 4,
-    parameter int NUM_TRACKERS  = 64,
-    parameter int IO_LINE_LIMIT = 2
+    parameter int NUM_CLUSTERS        = 4,
+    parameter int NUM_TRACKERS        = 64,
+    parameter int NUM_RESERVED        = 8,
+    parameter int NUM_VICTIM_RESERVED = 2,
+    parameter int IO_LINE_LIMIT       = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -248,6 +250,7 @@ module sal_tracker_alloc
   // ==========================================================================
 
   logic victim_line_busy;
+  logic class_fits;
 
   // A victim still waiting for its place in a line queue holds back requests
   // to that line, so the two never link into the queue in the same cycle.
@@ -263,7 +266,13 @@ module sal_tracker_alloc
     end
   end
 
-  assign o_admit_ready = i_admit_valid && !line_full && !victim_line_busy && available >= 1;
+  // The ingress chose against an older count, and victims may have taken
+  // trackers since, so the reserve is checked again here.
+  assign class_fits = admit_writeback ? int'(free_count_r) > NUM_VICTIM_RESERVED :
+                                        int'(free_count_r) > NUM_RESERVED;
+
+  assign o_admit_ready = i_admit_valid && !line_full && !victim_line_busy && class_fits &&
+                         available >= 1;
   assign o_admit_line_full = i_admit_valid && line_full;
   assign admit_fire = o_admit_ready;
 

@@ -57,7 +57,9 @@ module sal_tracker_entry
     input logic i_snoop_done,
     input logic i_snoop_data_seen,
     input logic i_snoop_pass_dirty,
+    input logic i_snoop_dirty_dropped,
     input logic i_snoop_error,
+    input logic i_snoop_data_pending,
     input logic i_mem_pick,
     input logic i_mem_issue,
     input logic i_mem_read_done,
@@ -65,6 +67,7 @@ module sal_tracker_entry
     input logic i_mem_write_done,
     input logic i_mem_error,
     input logic i_w_done,
+    input logic i_error_reported,
 
     // Responses and acknowledges
     input logic                      i_stream_pick,
@@ -93,7 +96,9 @@ module sal_tracker_entry
     output logic                                   o_free,
     output logic                                   o_final,
     output logic                                   o_ack_wait,
-    output logic              [SEQUENCE_WIDTH-1:0] o_ack_sequence
+    output logic              [SEQUENCE_WIDTH-1:0] o_ack_sequence,
+    output logic                                   o_error_report,
+    output logic                                   o_error_write
 );
 
   localparam logic [TRACKER_WIDTH-1:0] SELF = TRACKER_WIDTH'(INDEX);
@@ -141,6 +146,7 @@ module sal_tracker_entry
   logic                                   mem_queued_r;
   logic                                   read_need_r;
   logic                                   read_launched_r;
+  logic                                   read_done_r;
   sal_write_kind_e                        write_kind_r;
   logic                                   write_full_r;
   logic                                   write_need_r;
@@ -148,6 +154,8 @@ module sal_tracker_entry
   logic                                   write_posted_r;
   logic                                   write_done_r;
   logic                                   w_done_r;
+  logic                                   report_r;
+  logic                                   report_write_r;
 
   logic                                   stream_queued_r;
   logic                                   b_queued_r;
@@ -170,6 +178,7 @@ module sal_tracker_entry
   logic                                   data_response;
   logic                                   writes_settled;
   logic                                   writes_complete;
+  logic                                   reads_settled;
   logic                                   victim_snoop_wait;
   logic                                   become_head;
   logic                                   response_as_unique;
@@ -189,6 +198,7 @@ module sal_tracker_entry
   assign writes_settled = !write_need_r && (!write_launched_r || write_posted_r);
   assign writes_complete = !write_need_r && (!write_launched_r ||
                            (write_kind_r == WRITE_WAITED ? write_done_r : write_posted_r));
+  assign reads_settled = !read_launched_r || read_done_r;
   assign become_head = in_queue_r && !head_r && i_release_vector[prev_r[INDEX_WIDTH-1:0]];
 
   // Filter response
@@ -206,9 +216,14 @@ module sal_tracker_entry
   // Release and free
   // ==========================================================================
 
+  // Snoop data can still arrive after collation, and fill beats after a
+  // partial read has answered. Both land in this tracker's buffer row, so the
+  // tracker is not freed before they are in. Snoop data also holds the line.
+  // A memory error is logged with this tracker's line, so it is reported
+  // before the tracker is freed.
   always_comb begin
     release_now = 1'b0;
-    if (valid_r && in_queue_r && head_r) begin
+    if (valid_r && in_queue_r && head_r && !i_snoop_data_pending) begin
       if (victim_r) begin
         release_now = collated_r && writes_complete;
       end else if (is_cluster) begin
@@ -223,7 +238,8 @@ module sal_tracker_entry
 
   always_comb begin
     free_now = 1'b0;
-    if (valid_r && (!in_queue_r || release_now)) begin
+    if (valid_r && !i_snoop_data_pending && reads_settled && !report_r &&
+        (!in_queue_r || release_now)) begin
       if (victim_r) begin
         free_now = collated_r && writes_complete;
       end else if (failed_r) begin
@@ -273,6 +289,7 @@ module sal_tracker_entry
   logic                                mem_queued_nxt;
   logic                                read_need_nxt;
   logic                                read_launched_nxt;
+  logic                                read_done_nxt;
   sal_write_kind_e                     write_kind_nxt;
   logic                                write_full_nxt;
   logic                                write_need_nxt;
@@ -280,6 +297,8 @@ module sal_tracker_entry
   logic                                write_posted_nxt;
   logic                                write_done_nxt;
   logic                                w_done_nxt;
+  logic                                report_nxt;
+  logic                                report_write_nxt;
   logic                                stream_queued_nxt;
   logic                                b_queued_nxt;
   logic                                response_issued_nxt;
@@ -289,7 +308,7 @@ module sal_tracker_entry
   always_comb begin
     logic            collate;
     logic            seen;
-    logic            several;
+    logic            dropped;
     sal_write_plan_t write_plan;
 
     valid_nxt           = valid_r;
@@ -322,6 +341,7 @@ module sal_tracker_entry
     mem_queued_nxt      = mem_queued_r;
     read_need_nxt       = read_need_r;
     read_launched_nxt   = read_launched_r;
+    read_done_nxt       = read_done_r;
     write_kind_nxt      = write_kind_r;
     write_full_nxt      = write_full_r;
     write_need_nxt      = write_need_r;
@@ -329,6 +349,8 @@ module sal_tracker_entry
     write_posted_nxt    = write_posted_r;
     write_done_nxt      = write_done_r;
     w_done_nxt          = w_done_r;
+    report_nxt          = report_r;
+    report_write_nxt    = report_write_r;
     stream_queued_nxt   = stream_queued_r;
     b_queued_nxt        = b_queued_r;
     response_issued_nxt = response_issued_r;
@@ -337,7 +359,7 @@ module sal_tracker_entry
 
     collate             = 1'b0;
     seen                = data_seen_r;
-    several             = 1'b0;
+    dropped             = 1'b0;
     write_plan          = '{kind: WRITE_NONE, full: 1'b0};
 
     // Line queue
@@ -446,7 +468,7 @@ module sal_tracker_entry
       end else begin
         collate       = 1'b1;
         read_need_nxt = returns_data(opcode, as_unique_r) && !victim_r && !seen;
-        several       = round_two_r ? $countones(second_targets_r) > 1 : $countones(targets_r) > 1;
+        dropped       = i_snoop_dirty_dropped;
       end
     end
 
@@ -460,7 +482,7 @@ module sal_tracker_entry
         i_filter_response ? i_filter_response_data.requester_present : present_r,
         seen,
         pass_dirty_nxt,
-        several
+        dropped
       );
       write_kind_nxt = write_plan.kind;
       write_full_nxt = write_plan.full;
@@ -483,6 +505,16 @@ module sal_tracker_entry
     end
     if (i_mem_read_done || i_mem_write_done) begin
       error_nxt = error_nxt || i_mem_error;
+    end
+    if (i_mem_read_done) begin
+      read_done_nxt = 1'b1;
+    end
+    if ((i_mem_read_done || i_mem_write_done) && i_mem_error) begin
+      report_nxt       = 1'b1;
+      report_write_nxt = i_mem_write_done;
+    end
+    if (i_error_reported) begin
+      report_nxt = 1'b0;
     end
     if (i_mem_write_posted) begin
       write_posted_nxt = 1'b1;
@@ -550,6 +582,7 @@ module sal_tracker_entry
       mem_queued_nxt = 1'b0;
       read_need_nxt = 1'b0;
       read_launched_nxt = 1'b0;
+      read_done_nxt = 1'b0;
       write_kind_nxt = WRITE_NONE;
       write_full_nxt = 1'b0;
       write_need_nxt = 1'b0;
@@ -557,6 +590,8 @@ module sal_tracker_entry
       write_posted_nxt = 1'b0;
       write_done_nxt = 1'b0;
       w_done_nxt = 1'b0;
+      report_nxt = 1'b0;
+      report_write_nxt = 1'b0;
       stream_queued_nxt = 1'b0;
       b_queued_nxt = 1'b0;
       response_issued_nxt = 1'b0;
@@ -604,6 +639,7 @@ module sal_tracker_entry
       mem_queued_r      <= 1'b0;
       read_need_r       <= 1'b0;
       read_launched_r   <= 1'b0;
+      read_done_r       <= 1'b0;
       write_kind_r      <= WRITE_NONE;
       write_full_r      <= 1'b0;
       write_need_r      <= 1'b0;
@@ -611,6 +647,8 @@ module sal_tracker_entry
       write_posted_r    <= 1'b0;
       write_done_r      <= 1'b0;
       w_done_r          <= 1'b0;
+      report_r          <= 1'b0;
+      report_write_r    <= 1'b0;
       stream_queued_r   <= 1'b0;
       b_queued_r        <= 1'b0;
       response_issued_r <= 1'b0;
@@ -647,6 +685,7 @@ module sal_tracker_entry
       mem_queued_r      <= mem_queued_nxt;
       read_need_r       <= read_need_nxt;
       read_launched_r   <= read_launched_nxt;
+      read_done_r       <= read_done_nxt;
       write_kind_r      <= write_kind_nxt;
       write_full_r      <= write_full_nxt;
       write_need_r      <= write_need_nxt;
@@ -654,6 +693,8 @@ module sal_tracker_entry
       write_posted_r    <= write_posted_nxt;
       write_done_r      <= write_done_nxt;
       w_done_r          <= w_done_nxt;
+      report_r          <= report_nxt;
+      report_write_r    <= report_write_nxt;
       stream_queued_r   <= stream_queued_nxt;
       b_queued_r        <= b_queued_nxt;
       response_issued_r <= response_issued_nxt;
@@ -693,7 +734,8 @@ module sal_tracker_entry
                           (snoop_need_r || victim_snoop_wait);
 
   assign o_mem_ready    = valid_r && !mem_queued_r &&
-                          (read_need_r || (write_need_r && (!needs_w || w_done_r)));
+                          (read_need_r || (write_need_r && (!needs_w || w_done_r) &&
+                                           !i_snoop_data_pending));
 
   assign o_clear_ready = valid_r && clear_pending_r;
 
@@ -708,6 +750,9 @@ module sal_tracker_entry
 
   assign o_ack_wait = valid_r && !victim_r && is_cluster && response_done_r && !ack_r;
   assign o_ack_sequence = ack_sequence_r;
+
+  assign o_error_report = report_r;
+  assign o_error_write = report_write_r;
 
   assign o_final = valid_r && (failed_r || (collated_r && (data_response || writes_complete)));
 
@@ -818,6 +863,9 @@ module sal_tracker_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_release |-> !snoop_busy_r && !filter_busy_r && !mem_queued_r)
   else $error("sal_tracker_entry %0d: line released with work in flight", INDEX);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_error_reported |-> report_r)
+  else $error("sal_tracker_entry %0d: error reported twice", INDEX);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_free |-> !snoop_busy_r && !filter_busy_r && !filter_queued_r && !snoop_queued_r &&

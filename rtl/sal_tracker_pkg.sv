@@ -134,19 +134,19 @@ package sal_tracker_pkg;
     return plan;
   endfunction
 
-  // Dirty data the requester cannot take goes to memory. When several
-  // responders could have supplied the line, the one written into the buffer
-  // may not be the dirty one, so the line is written back as well.
+  // Dirty data the requester cannot take goes to memory, and so does dirty
+  // data in a later response than the forwarded one. The buffer then holds
+  // the forwarded copy, which has the same value.
   function automatic sal_write_plan_t plan_write(sal_opcode_e opcode, logic victim, logic as_unique,
                                                  logic present, logic data_seen, logic pass_dirty,
-                                                 logic several_responders);
+                                                 logic dirty_dropped);
     sal_write_plan_t plan;
     plan.kind = WRITE_NONE;
     plan.full = 1'b1;
     if (victim) begin
       plan.kind = pass_dirty ? WRITE_POSTED : WRITE_NONE;
     end else if (returns_data(opcode, as_unique)) begin
-      if (pass_dirty && (!may_pass_dirty(opcode, as_unique) || several_responders)) begin
+      if ((pass_dirty && !may_pass_dirty(opcode, as_unique)) || dirty_dropped) begin
         plan.kind = WRITE_POSTED;
       end
     end else begin

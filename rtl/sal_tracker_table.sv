@@ -45,11 +45,12 @@ module sal_tracker_table
     output logic             [NUM_BANKS-1:0]                    o_victim_placed,
 
     // Snoop engine
-    output logic            o_snoop_job_valid,
-    input  logic            i_snoop_job_ready,
-    output sal_snoop_job_t  o_snoop_job,
-    input  logic            i_snoop_done_valid,
-    input  sal_snoop_done_t i_snoop_done,
+    output logic                               o_snoop_job_valid,
+    input  logic                               i_snoop_job_ready,
+    output sal_snoop_job_t                     o_snoop_job,
+    input  logic                               i_snoop_done_valid,
+    input  sal_snoop_done_t                    i_snoop_done,
+    input  logic            [NUM_TRACKERS-1:0] i_snoop_data_pending,
 
     // Memory ports
     output logic             [NUM_BANKS-1:0] o_mem_request_valid,
@@ -67,6 +68,7 @@ module sal_tracker_table
     output logic             [TRACKER_WIDTH-1:0] o_line_clear_tracker,
     output logic                                 o_stream_valid,
     input  logic                                 i_stream_ready,
+    input  logic             [    NUM_PORTS-1:0] i_stream_room,
     output sal_read_stream_t                     o_stream,
     output logic             [ NUM_TRACKERS-1:0] o_stream_final,
     input  logic             [    NUM_PORTS-1:0] i_read_done_valid,
@@ -157,9 +159,11 @@ module sal_tracker_table
   assign admit_failed = i_admit.error != ERR_NONE;
 
   sal_tracker_alloc #(
-      .NUM_CLUSTERS (NUM_CLUSTERS),
-      .NUM_TRACKERS (NUM_TRACKERS),
-      .IO_LINE_LIMIT(IO_LINE_LIMIT)
+      .NUM_CLUSTERS       (NUM_CLUSTERS),
+      .NUM_TRACKERS       (NUM_TRACKERS),
+      .NUM_RESERVED       (NUM_RESERVED),
+      .NUM_VICTIM_RESERVED(NUM_VICTIM_RESERVED),
+      .IO_LINE_LIMIT      (IO_LINE_LIMIT)
   ) u_alloc (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -279,6 +283,7 @@ module sal_tracker_table
   logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] filter_request;
   logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] mem_request;
   logic [ NUM_TRACKERS-1:0]                    b_request;
+  logic [ NUM_TRACKERS-1:0]                    stream_request;
   logic [    NUM_BANKS-1:0]                    filter_pick_valid;
   logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_pick;
   logic [    NUM_BANKS-1:0]                    mem_pick_valid;
@@ -297,6 +302,8 @@ module sal_tracker_table
         filter_request[bank][entry] = filter_ready[entry] && info[entry].line[0] == 1'(bank);
         mem_request[bank][entry]    = mem_ready[entry] && info[entry].line[0] == 1'(bank);
       end
+      stream_request[entry] = stream_ready[entry] &&
+                              i_stream_room[info[entry].port[PORT_INDEX_WIDTH-1:0]];
       b_request[entry] = b_ready[entry] &&
                          b_port_free[info[entry].port[PORT_INDEX_WIDTH-1:0]] &&
                          !i_mbd_b_valid[info[entry].port[PORT_INDEX_WIDTH-1:0]];
@@ -344,7 +351,7 @@ module sal_tracker_table
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_allocate(allocate),
-      .i_ready   (stream_ready),
+      .i_ready   (stream_request),
       .o_valid   (stream_pick_valid),
       .o_index   (stream_pick)
   );
@@ -503,14 +510,16 @@ module sal_tracker_table
   // B responses and acknowledges
   // ==========================================================================
 
-  logic [   NUM_PORTS-1:0]                     b_sent;
-  logic [   NUM_PORTS-1:0][ TRACKER_WIDTH-1:0] b_sent_tracker;
-  logic [NUM_CLUSTERS-1:0]                     rack;
-  logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_head;
-  logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_tail;
-  logic [NUM_CLUSTERS-1:0]                     wack;
-  logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_head;
-  logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_tail;
+  logic       [   NUM_PORTS-1:0]                     b_sent;
+  logic       [   NUM_PORTS-1:0][ TRACKER_WIDTH-1:0] b_sent_tracker;
+  logic       [NUM_CLUSTERS-1:0]                     rack;
+  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_head;
+  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_tail;
+  logic       [NUM_CLUSTERS-1:0]                     wack;
+  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_head;
+  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_tail;
+  logic                                              ack_error_valid;
+  sal_error_t                                        ack_error;
 
   sal_tracker_ack #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
@@ -541,9 +550,60 @@ module sal_tracker_table
       .o_rack_head      (rack_head),
       .o_wack           (wack),
       .o_wack_head      (wack_head),
-      .o_error_valid    (o_error_valid),
-      .o_error          (o_error)
+      .o_error_valid    (ack_error_valid),
+      .o_error          (ack_error)
   );
+
+  // ==========================================================================
+  // Error reports
+  // ==========================================================================
+
+  // Memory read errors and waited-write errors are logged with the line of
+  // the tracker, one per cycle, behind stray acknowledges
+  logic       [ NUM_TRACKERS-1:0] error_report;
+  logic       [ NUM_TRACKERS-1:0] error_write;
+  logic       [ NUM_TRACKERS-1:0] report_lowest;
+  logic       [ NUM_TRACKERS-1:0] report_grant;
+  logic       [TRACKER_WIDTH-1:0] report_index;
+  logic                           report_take;
+  sal_error_t                     memory_error;
+
+  assign report_lowest = error_report & (~error_report + 1'b1);
+
+  always_comb begin
+    report_index = '0;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      if (report_lowest[entry]) begin
+        report_index = report_index | TRACKER_WIDTH'(entry);
+      end
+    end
+  end
+
+  assign report_take  = error_report != '0 && !ack_error_valid;
+  assign report_grant = report_take ? report_lowest : '0;
+
+  always_comb begin
+    memory_error.kind   = error_write[report_index[INDEX_WIDTH-1:0]] ? ERR_MEM_WRITE : ERR_MEM_READ;
+    memory_error.port   = info[report_index[INDEX_WIDTH-1:0]].port;
+    memory_error.opcode = info[report_index[INDEX_WIDTH-1:0]].opcode;
+    memory_error.addr   = {info[report_index[INDEX_WIDTH-1:0]].line, LINE_OFFSET_WIDTH'(0)};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_error_valid <= 1'b0;
+    end else begin
+      o_error_valid <= ack_error_valid || report_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ack_error_valid) begin
+      o_error <= ack_error;
+    end else if (report_take) begin
+      o_error <= memory_error;
+    end
+  end
 
   // ==========================================================================
   // Trackers
@@ -758,7 +818,9 @@ module sal_tracker_table
         .i_snoop_done            (snoop_done_entry),
         .i_snoop_data_seen       (i_snoop_done.data_seen),
         .i_snoop_pass_dirty      (i_snoop_done.pass_dirty_seen),
+        .i_snoop_dirty_dropped   (i_snoop_done.dirty_dropped),
         .i_snoop_error           (i_snoop_done.error_seen),
+        .i_snoop_data_pending    (i_snoop_data_pending[entry]),
         .i_mem_pick              (mem_pick_entry),
         .i_mem_issue             (mem_issue_entry),
         .i_mem_read_done         (mem_read_done_entry),
@@ -766,6 +828,7 @@ module sal_tracker_table
         .i_mem_write_done        (mem_write_done_entry),
         .i_mem_error             (mem_error_entry),
         .i_w_done                (w_done_entry),
+        .i_error_reported        (report_grant[entry]),
         .i_stream_pick           (stream_pick_entry),
         .i_stream_issue          (stream_issue_entry),
         .i_read_last             (read_last_entry),
@@ -790,7 +853,9 @@ module sal_tracker_table
         .o_free                  (free_vector[entry]),
         .o_final                 (final_vector[entry]),
         .o_ack_wait              (ack_wait[entry]),
-        .o_ack_sequence          (ack_order[entry])
+        .o_ack_sequence          (ack_order[entry]),
+        .o_error_report          (error_report[entry]),
+        .o_error_write           (error_write[entry])
     );
   end
 
@@ -830,6 +895,9 @@ module sal_tracker_table
       o_stream
   ))
   else $error("sal_tracker_table: stream changed before it was taken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stream_valid |-> i_stream_ready)
+  else $error("sal_tracker_table: stream waits on a full port");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     admit_fire && !admit_failed && !is_writeback_op(
