@@ -31,9 +31,9 @@ Table 1 lists the faults found in the first review.
      - The last R beat, a dataless R and a B wait until all snoop responses
        of the request are collated. The first beats are still forwarded
        early (section 4.1).
-     - Not yet covered. Planned: readunique_slow_snoop, with one snoop queue
-       full and slow CRs, and an assertion that no final response precedes
-       collation.
+     - readunique_slow_snoop (make test), with one snoop queue full and
+       slow CRs. The assertion that no final response precedes collation is
+       not yet written.
    * - DR2
      - C0 holds A shared and has a CleanUnique queued. A ReadShared snoop
        picks C0, which drops to Invalid and stays marked. The CleanUnique
@@ -41,8 +41,8 @@ Table 1 lists the faults found in the first review.
      - High
      - Requester rule 4: a cluster with a CleanUnique outstanding keeps its
        copy on snoops that do not invalidate (sections 3 and 7).
-     - Not yet covered. Planned: cleanunique_lost_copy and its one-holder
-       variant, and the message model (make model).
+     - cleanunique_lost_copy and cleanunique_lost_copy_queue with its
+       one-holder variant (make test), and the message model (make model).
    * - DR3
      - A WriteBack holds the only reserved tracker and waits behind the
        active request of its line. That request and the normal trackers all
@@ -51,8 +51,8 @@ Table 1 lists the faults found in the first review.
      - ``NUM_VICTIM_RESERVED`` trackers (two, one at proof size) are kept for
        victims alone, and victims may also take any free tracker
        (section 1.1).
-     - Not yet covered. Planned: victim_reserve, the completion proof
-       (make formal) and the pipeline model (make model).
+     - victim_reserve (make test) and the pipeline model (make model). The
+       completion proof is not yet run.
    * - DR4
      - Seven ports stream reads, each with a single ARID. Holding same-ID
        requests at ingress gives about 10 bytes per cycle against the 32 the
@@ -60,8 +60,7 @@ Table 1 lists the faults found in the first review.
      - Medium
      - Same-ID requests are admitted at once and put back in order at the
        response (section 5.3).
-     - Not yet covered. Planned: same_id_order, and bandwidth with
-       single-ID streams.
+     - same_id_order, and bandwidth with single-ID streams (make test).
    * - DR5
      - The enable of C1 is cleared while a DVM Sync waits for its DVM
        Complete. The DVM Complete is refused because C1 is disabled, and the
@@ -69,7 +68,7 @@ Table 1 lists the faults found in the first review.
      - High
      - CR, CD, acknowledges and DVM Complete from a draining or disabled
        cluster are always accepted (section 10.3).
-     - Not yet covered. Planned: dvm_sync_drain.
+     - dvm_sync_drain (make test).
    * - DR6
      - The enable of C0 is cleared while its WriteBack of A is still in its
        input buffer. Drained reads 1, C1 reads a stale A from memory, and the
@@ -78,7 +77,7 @@ Table 1 lists the faults found in the first review.
      - The drain has two phases. The cluster stays a snoop target until its
        input buffers and trackers are empty, and leaves the domain only then
        (section 10.3).
-     - Not yet covered. Planned: drain_writeback.
+     - drain_writeback (make test).
    * - DR7
      - A ReadNoSnoop that makes no filter op has issued its AR. A victim for
        its line is placed ahead of it as if it had not started, and two
@@ -86,8 +85,8 @@ Table 1 lists the faults found in the first review.
      - Medium
      - A request has started once it has issued anything, and one that
        makes no filter op starts when it becomes active (section 5.6).
-     - Not yet covered. Planned: victim_nosnoop and the one-active-tracker
-       proof (make formal).
+     - victim_nosnoop (make test). The one-active-tracker proof is not yet
+       run.
    * - DR8
      - Fifty-six requests to one hot line each wait for the requests ahead,
        about 56 service times, which is past 2,000 cycles.
@@ -97,7 +96,7 @@ Table 1 lists the faults found in the first review.
        (sections 3, 4.1 and 6.2). A per-line admission limit was rejected,
        because it only moves the wait into the input buffer, where the
        request's time still runs.
-     - Not yet covered. Planned: hammer.
+     - hammer (make test).
    * - DR9
      - With stale entries filling the filter, each miss needs a victim.
        Eight reserved trackers, each held about 37 cycles per victim, cap
@@ -107,7 +106,7 @@ Table 1 lists the faults found in the first review.
      - Victims may take any free tracker, and the budget counts evictions.
        The bandwidth target is tested with cold and with warm caches
        (section 11).
-     - Not yet covered. Planned: bandwidth with cold and with warm caches.
+     - bandwidth with cold and with warm caches (make test).
    * - DR10
      - At layout size the line buffer in flops, the 128-bit input and output
        registers and the filter rows come to 45,000 to 55,000 cells, past
@@ -116,7 +115,8 @@ Table 1 lists the faults found in the first review.
      - The line buffer uses register-file macros at layout size too. make
        synth reports cells per unit, and above 40,000 cells make pnr runs
        unit by unit from one config and SDC.
-     - Not yet covered. Planned: make synth at layout size and make pnr.
+     - make synth SIZE=layout ran and gives 201,091 cells, so the fix is
+       not yet enough and the fault stays open. make pnr is not yet built.
    * - DR11
      - A ReadOnce of beat 3 from a UniqueDirty holder receives CD beats 0 to
        3 in order, so its beat reaches R five cycles after the first CD
@@ -124,8 +124,7 @@ Table 1 lists the faults found in the first review.
      - Medium
      - AC names the first beat the requester wants, and CD wraps from it
        (section 2.8).
-     - latency, for the first CD beat to RVALID. Beat offsets 1 to 3 are
-       not yet covered. Planned: forward_offsets.
+     - latency and forward_offsets, every beat offset (make test).
    * - DR12
      - In broadcast mode each coherent request snoops four clusters. Eight
        snoops in flight and 32-cycle answers hold coherent traffic to about
@@ -135,8 +134,9 @@ Table 1 lists the faults found in the first review.
      - The latency and bandwidth targets name filter hits and misses, so
        they are measured in filter mode. Broadcast figures are reported
        beside them (section 11).
-     - latency, in filter mode. Broadcast mode is not yet covered. Planned:
-       latency_broadcast and bandwidth_broadcast.
+     - latency and bandwidth (make test) report the broadcast figures
+       beside the filter-mode ones. The hammer test in broadcast mode is not
+       yet covered.
 
 The reviewers also worked through these cases and found them sound: the
 writeback race against invalidating and non-invalidating snoops, a single
@@ -171,8 +171,8 @@ faults found. Each fix is a decided rule of the interface specification.
      - High
      - Rule R1: no request releases its line until the memory port has
        taken the writes it owes (section 4.1).
-     - Not yet covered. Planned: readclean_hit_ud followed by a ReadOnce of
-       the line, and the message model (make model).
+     - posted_write_before_release (make test) and the message model
+       (make model).
    * - DR14
      - C0 holds A SharedClean and writes part of it with WriteUnique,
        keeping its updated copy. The filter entry is freed, so C0 is no
@@ -182,8 +182,8 @@ faults found. Each fix is a decided rule of the interface specification.
      - Rule R2: WriteUnique and WriteLineUnique clear the other presence
        bits and the unique hint and leave the requester's bit as it was
        (section 4.5).
-     - Not yet covered. Planned: writeunique_keeps_copy and the message
-       model (make model).
+     - writeunique_keeps_copy (make test) and the message model
+       (make model).
    * - DR15
      - C0 sends reads A, B and C with one ID. A waits in its line queue
        while B and C start, and lookups of other requests evict the entries
@@ -193,8 +193,8 @@ faults found. Each fix is a decided rule of the interface specification.
      - High
      - Rule R3: a request may not start before its same-ID predecessor has
        started (section 6.1).
-     - Not yet covered. Planned: same_id_victim, the completion proof
-       (make formal) and the pipeline model (make model).
+     - same_id_victim (make test). The pipeline model cannot reach the
+       case at its size, and the completion proof is not yet run.
    * - DR16
      - The four clusters stream WriteBacks with warm caches. Writebacks may
        take trackers down to the victim-only reserve, so the free count
@@ -204,7 +204,7 @@ faults found. Each fix is a decided rule of the interface specification.
      - Rule R4: while an older request waits for a tracker, younger
        writebacks are admitted only while fewer than ``WRITEBACK_LIMIT``
        hold trackers (section 6.1).
-     - Not yet covered. Planned: writeback_flood.
+     - writeback_flood (make test).
    * - DR17
      - C1 has a DVM Sync of its own outstanding when its enable is cleared. Its
        input buffers are empty and no tracker holds its request, so it
@@ -215,8 +215,8 @@ faults found. Each fix is a decided rule of the interface specification.
      - Rule R5: a draining cluster stays in the domain while a barrier, DVM
        message or Sync that it issued is outstanding, up to its CR to the
        DVM Complete (section 10.3).
-     - Not yet covered. Planned: dvm_sync_drain with the Sync issued by the
-       draining cluster.
+     - dvm_sync_drain (make test), with the Sync issued by the draining
+       cluster.
    * - DR18
      - Three I/O ports stream writes to one hot line. Nothing limits their
        requests per line, so they fill the normal trackers on it, and a
@@ -226,5 +226,5 @@ faults found. Each fix is a decided rule of the interface specification.
      - Rule R6: an I/O port holds at most ``IO_LINE_LIMIT`` trackers per
        line, and the bound is recomputed with it (sections 6.1 to 6.3). The
        worst-case bound for an I/O request held by R6 remains above 2,000
-       cycles (section 6.3).
-     - Not yet covered. Planned: hammer.
+       cycles (section 6.3), so the fault stays open.
+     - io_line_limit and hammer (make test).

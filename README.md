@@ -1,0 +1,104 @@
+# Salado-HN
+
+Salado-HN is a snoop-filtered coherent home node for four caching CPU clusters
+and three I/O-coherent masters, written in SystemVerilog. It serializes every
+shareable line, keeps an inclusive snoop filter of 32,768 entries in SRAM
+macros, snoops the holders it finds there and reaches memory through two
+128-bit AXI4 master ports. The target is ASAP7 at 425 MHz with one clock.
+
+## Block diagram
+
+```
+   C0..C3 (AR AW W | R B | AC CR CD RACK WACK)     IO0..IO2 (AR AW W | R B)
+        |                                                  |
+   +----v--------------------------------------------------v----+
+   | sal_ingress: skid buffers, checks, age-ordered admission   |----> sal_mbd
+   +----+-----------------------------+-------------------------+     barriers, DVM
+        | one request per cycle       | W beats                          |
+   +----v-------------------+   +-----v--------------------------+      |
+   | sal_tracker_table      |   | sal_data_buffer                |<-----+ R
+   | 64 trackers, line CAM, |-->| one line per tracker, 4 banks, |--> R to requesters
+   | line queues, ID chains |   | merges, R streams              |
+   +--+--------+--------+---+   +-----^-----------------^--------+
+      |        |        |             | CD data          | fill / drain
+      |  +-----v-----+  |       +-----+----------+  +----+----------+
+      |  | sal_snoop |  +------>| sal_snoop      |  | sal_mem_port  |x2 --> AXI4
+      |  | _filter   |  jobs    | _engine        |  | IDs, ordering |
+      |  | 2 banks   |          | AC, CR, CD     |  +---------------+
+      |  +-----------+          +----------------+
+      +--> B to requesters                       sal_regs: APB, modes, error log
+```
+
+## Features
+
+The features below are built and exercised by the tests that `make test` runs.
+
+| Feature | State |
+|---|---|
+| Seven requester ports, every request of the interface specification | Built; reads, WriteUnique, writebacks and CleanUnique tested at the top level |
+| Tracker table with line queues, same-ID chains, reserved classes and victim placement | Built and tested |
+| Two-bank snoop filter with read-modify-write pipelines, victims and clear after reset | Built and tested |
+| Snoop engine with eight snoops in flight per cluster and CD bypass to R | Built and tested |
+| Line data buffer with masked merges | Built; merges tested with WriteUnique over SharedDirty |
+| Two AXI4 memory ports with same-line write-before-read ordering | Built and tested |
+| Barriers, DVM forwarding and DVM Sync collection | Built; DVM Sync tested with a draining cluster, barriers not yet tested at the top level |
+| APB register file, drain and broadcast mode | Built; ID, error log and drain tested, a mode switch under traffic not yet tested |
+
+## Use
+
+The test command is `make lint elab test`, which `.ci/run` calls after it
+installs what it needs. The RTL file list is `rtl/sal_home_node.f` and the
+testbench list is `dv/sal_tb.f`.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the design at full and layout size, and the testbench |
+| `make elab` | Yosys reads the design and fails on a latch, loop, initial value, undriven or multiply driven net |
+| `make test` | Builds the testbench with Verilator and runs every test in `dv/tests/testlist` |
+| `make model` | Runs the two Murphi models in `model/` (outside CI) |
+| `make synth SIZE=full` or `SIZE=layout` | OpenROAD flow synthesis on ASAP7 at 425 MHz |
+
+Interface, registers and rules are in `doc/interface.rst`. The design review
+table is `doc/design_review.rst`, and the models are described in
+`doc/models.rst`. Software sees the register map in `include/sal_regs.h`.
+
+## Results
+
+The figures below were measured on the design at full size. Each names the
+make target and the test that measured it.
+
+| Figure | Measured | Target | Measured by |
+|---|---|---|---|
+| Unloaded filter miss, request handshake to ARVALID | 5 cycles | 6 | `make test`, latency |
+| Unloaded filter hit, request handshake to ACVALID | 5 cycles | 5 | `make test`, latency |
+| First forwarded CD beat to RVALID | 2 cycles | 3 | `make test`, latency and forward_offsets |
+| Broadcast mode: miss, hit, CD to R | 11, 5, 2 cycles | reported | `make test`, latency |
+| Read bandwidth of both memory ports, 32-cycle memory, cold, warm, single ID | 100%, 92%, 100% | 90% | `make test`, bandwidth |
+| Read bandwidth, 120-cycle memory | 82% | reported | `make test`, bandwidth |
+| Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
+| Seven ports on eight lines, slowest request | 770 cycles | 2,000 cycles | `make test`, hammer |
+| Layout size (16 trackers, 4,096-entry filter), cells after synthesis | 201,091 | 40,000 for a whole-block layout | `make synth SIZE=layout` |
+| Layout size, worst setup slack before placement at 425 MHz | +356 ps | 0 or more | `make synth SIZE=layout` |
+| Message model, states and run time | 6,611,500, 132 s | 300 s | `make model` |
+| Pipeline model, states and run time | 2,021,877, 59 s | 300 s | `make model` |
+
+Cells per unit at layout size (`make synth SIZE=layout`): line data buffer
+68,633, tracker table 38,859, two memory ports 27,888, ingress 25,793, snoop
+engine 16,804, snoop filter 14,070, barrier and DVM unit 7,747, registers
+1,297. The full size has not been synthesized, and `make pnr`, `make formal`,
+coverage and mutants are not yet built.
+
+## Known issues
+
+Each line is a miss or a gap that is known and not yet closed.
+
+| Item | Reason |
+|---|---|
+| Layout-size netlist of 201,091 cells | Five times the 40,000 cells of a whole-block layout. The line data buffer alone (68,633 cells) is past that size, so even a unit-by-unit layout needs area work first (design review DR10). |
+| No layout, full-size synthesis, proofs, coverage or mutants | `make pnr`, `make formal`, coverage and the mutant table are not yet built. `make synth SIZE=full` has not been run. |
+| Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
+| Barriers, DVM messages, broadcast mode switched under traffic | Built but not yet tested at the top level. |
+| Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
+| Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
+| Memory port queue | Requests enter each memory port in order, so a request waiting for a same-line B or a free ID holds unrelated requests behind it. |
+| Testbench build time | The Verilator build takes about five minutes on eight cores. |
