@@ -85,7 +85,8 @@ make target and the test that measured it.
 Cells per unit at layout size (`make synth SIZE=layout`): line data buffer
 68,633, tracker table 38,859, two memory ports 27,888, ingress 25,793, snoop
 engine 16,804, snoop filter 14,070, barrier and DVM unit 7,747, registers
-1,297. The full size has not been synthesized, and `make pnr`, `make formal`,
+1,297. These synthesis figures were taken before the R stream queues grew
+from four to six entries per port (about 380 flops). The full size has not been synthesized, and `make pnr`, `make formal`,
 coverage and mutants are not yet built.
 
 ## Known issues
