@@ -91,7 +91,7 @@ package sal_model_test_pkg;
     return snoop.op == SNP_CLEAN_INVALID && snoop.first_beat == 0;
   endfunction
 
-  // Edge of the first snoop or memory read that a read caused on its line
+  // First visible action of a read
   function automatic longint first_action(sal_tb_env env, sal_tb_request request, int read_from);
     longint earliest = -1;
 
@@ -166,6 +166,7 @@ package sal_model_test_pkg;
       "victim_ahead_of_idle_head":          test_victim_ahead_of_idle_head(env);
       "victim_behind_started_head":         test_victim_behind_started_head(env);
       "coherent_all_ops_random":            test_coherent_all_ops_random(env);
+      "dvm_sync_concurrent":                test_dvm_sync_concurrent(env);
       default:                              found = 1'b0;
     endcase
   endtask
@@ -182,13 +183,13 @@ package sal_model_test_pkg;
     line_data_t       original;
     int               log_start;
 
-    // C1 alone, then shared after an I/O ReadOnce
+    // C1 shared after a ReadOnce
     read_shared(env, 1, line, request);
     expect_resp(request, 1'b0, 1'b0);
     env.transact(new_request(NUM_CLUSTERS, OP_READ_ONCE, line, 8'h1));
     share_copy(env, 1, line);
 
-    // Partial WriteUnique, C1 merges it into its copy at the B
+    // Partial WriteUnique kept by C1
     original = record.data;
     write    = env.cluster[1].make_request(OP_WRITE_UNIQUE, line);
     env.transact(write);
@@ -198,7 +199,7 @@ package sal_model_test_pkg;
       tb_fail($sformatf("line 0x%0h after %s differs from C1's merged copy", line, write.describe()
               ));
 
-    // C0 must find C1 still marked
+    // ReadUnique must snoop C1
     log_start = snoop_log_size(env, 1);
     request   = env.cluster[0].make_request(OP_READ_UNIQUE, line);
     env.transact(request);
@@ -214,7 +215,7 @@ package sal_model_test_pkg;
     expect_state(env, 0, line, STATE_UC);
     expect_state(env, 1, line, STATE_I);
 
-    // The new owner stores and the old writer reads it back
+    // New owner stores, writer rereads
     env.cluster[0].store(line, env.cluster[0].rng.line_data(), '1);
     read_shared(env, 1, line, request);
     check_data(request, env.cluster[0].data_of(line), "read after the new owner stored");
@@ -277,7 +278,7 @@ package sal_model_test_pkg;
     env.cluster[2].submit(reader);
     wait_issued(env, reader);
 
-    // The write is owed to the memory port, so the read must wait
+    // Read waits for the write
     if (hold == SLOW_B) begin
       start_edge = current_edge;
       while (memory_writes_of(
@@ -339,7 +340,7 @@ package sal_model_test_pkg;
     env.transact(new_request(NUM_CLUSTERS, OP_READ_ONCE, line, 8'h1));
     share_copy(env, 1, line);
 
-    // A second ReadOnce is queued ahead of the CleanUnique, its snoop held at C1
+    // ReadOnce queued ahead of CleanUnique
     env.cluster[1].policy          = policy;
     env.cluster[1].snoop_delay_min = 40;
     env.cluster[1].snoop_delay_max = 40;
@@ -371,7 +372,7 @@ package sal_model_test_pkg;
     expect_resp(clean_unique, 1'b0, 1'b0);
     expect_state(env, 1, line, snoop.state_after == STATE_SD ? STATE_UD : STATE_UC);
 
-    // Dirty data passed on the ReadOnce goes to memory, kept dirty data does not
+    // Passed dirty data reaches memory
     if (memory_writes_of(env, line) != write_mark + int'(snoop.resp.pass_dirty))
       tb_fail($sformatf(
               "%0d memory writes of line 0x%0h, expected %0d",
@@ -413,7 +414,7 @@ package sal_model_test_pkg;
     write_mark                     = memory_writes_of(env, line);
     log_start                      = snoop_log_size(env, 1);
 
-    // C1 takes its MakeUnique response late and acknowledges late
+    // Late response and RACK
     env.cluster[1].r_ready_percent = 0;
     env.cluster[1].ack_delay_min   = 100;
     env.cluster[1].ack_delay_max   = 100;
@@ -490,14 +491,14 @@ package sal_model_test_pkg;
       log_from[cluster] = snoop_log_size(env, cluster);
     read_from = env.memory.read_log.size();
 
-    // C3 holds the blocked line until a late RACK
+    // Blocker with a late RACK
     env.cluster[3].ack_delay_min = 1000;
     env.cluster[3].ack_delay_max = 1000;
     blocker = env.cluster[3].make_request(OP_READ_UNIQUE, blocked_line);
     env.cluster[3].submit(blocker);
     env.wait_done(blocker);
 
-    // Same-ID reads, the first one queued behind C3
+    // Same-ID reads behind the blocker
     predecessor    = env.cluster[0].make_request(OP_READ_SHARED, blocked_line);
     predecessor.id = 8'h5;
     env.cluster[0].submit(predecessor);
@@ -513,7 +514,7 @@ package sal_model_test_pkg;
       if (first_action(env, readers[index], read_from) >= 0)
         tb_fail($sformatf("%s started before its same-ID predecessor", readers[index].describe()));
 
-    // The seventeenth line evicts one of the held lines
+    // Seventeenth line evicts one
     newcomer = env.cluster[2].make_request(OP_READ_SHARED, line_in_set(set, SF_WAYS + 1));
     env.transact(newcomer);
     start_edge = current_edge;
@@ -542,7 +543,7 @@ package sal_model_test_pkg;
             evicted.describe()
             ));
 
-    // Release the chain and check that nothing overlapped on any line
+    // Release the chain, check overlaps
     env.wait_acked(blocker);
     env.cluster[3].ack_delay_min = 0;
     env.cluster[3].ack_delay_max = 2;
@@ -639,6 +640,15 @@ package sal_model_test_pkg;
   localparam bit [7:0] BARRIER_ID = 8'h40;
   localparam int LINE_IDS = 4;
 
+  // A Sync is outstanding until the cluster's CR to its SNP_DVM_COMPLETE
+  function automatic bit sync_outstanding(sal_tb_env env, int cluster, sal_tb_request sync);
+    if (sync != null && !sync.done) return 1'b1;
+    if (env.cluster[cluster].dvm_complete_expected != 0) return 1'b1;
+    foreach (env.cluster[cluster].snoops[entry])
+    if (env.cluster[cluster].snoops[entry].op == SNP_DVM_COMPLETE) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Traffic of all seven ports. Line requests use IDs 1 to LINE_IDS, so the
   // DVM Complete that the cluster model issues on ID 0 never shares an ID
   // with an outstanding read.
@@ -716,7 +726,7 @@ package sal_model_test_pkg;
       return 1'b1;
     endfunction
 
-    // A request that the cluster model cannot make for a line it tracks
+    // ReadNoSnoop and WriteNoSnoop
     function sal_tb_request no_snoop_request(int port, sal_opcode_e opcode, line_t line);
       sal_tb_request request;
       int            first_beat = rng.range(0, BEATS_PER_LINE - 1);
@@ -761,11 +771,7 @@ package sal_model_test_pkg;
     // ========================================================================
 
     function bit sync_allowed(int index);
-      sal_tb_cluster cluster = env.cluster[index];
-      if (dvm_sync[index] != null && !dvm_sync[index].done) return 1'b0;
-      if (cluster.dvm_complete_expected != 0) return 1'b0;
-      foreach (cluster.snoops[entry]) if (cluster.snoops[entry].op == SNP_DVM_COMPLETE) return 1'b0;
-      return 1'b1;
+      return !sync_outstanding(env, index, dvm_sync[index]);
     endfunction
 
     function void cluster_step(int index);
@@ -804,7 +810,7 @@ package sal_model_test_pkg;
         return;
       end
 
-      // Non-snooping lines, tracked like cached ones for one request per line
+      // Non-snooping lines
       if (pick < 16) begin
         sal_tb_request    request;
         sal_tb_cache_line record;
@@ -820,7 +826,7 @@ package sal_model_test_pkg;
         return;
       end
 
-      // Coherent line requests from the states the line is in
+      // Coherent line requests
       line = lines[rng.below(lines.size())];
       if (!cluster.line_free(line)) return;
       opcode = pick_opcode(cluster_weight, cluster, cluster.state_of(line), found);
@@ -947,7 +953,7 @@ package sal_model_test_pkg;
     for (int index = 0; index < 3; index++)
       traffic.no_snoop_lines.push_back(34'h1_4F00 + 34'(index));
 
-    // Line opcodes by weight, the rest are picked in cluster_step and io_step
+    // Line opcode weights
     traffic.cluster_weight[OP_READ_ONCE]             = 1;
     traffic.cluster_weight[OP_READ_CLEAN]            = 1;
     traffic.cluster_weight[OP_READ_NOT_SHARED_DIRTY] = 1;
@@ -1003,6 +1009,37 @@ package sal_model_test_pkg;
     end
     env.wait_edges(10);
     traffic.report();
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // DVM Syncs from two clusters at once
+  // ==========================================================================
+
+  // Each of C1 and C3 issues its next Sync as soon as its previous one has
+  // ended, while the other's Sync is in flight. Every Sync must get OKAY.
+  task automatic test_dvm_sync_concurrent(sal_tb_env env);
+    int            origins     [           2] = '{1, 3};
+    int            rounds = 40;
+    sal_tb_request syncs       [NUM_CLUSTERS];
+    int            issued      [NUM_CLUSTERS];
+
+    env.set_snoop_delay(1, 16);
+    start(env);
+
+    while (issued[origins[0]] < rounds || issued[origins[1]] < rounds) begin
+      env.wait_edges(1);
+      foreach (origins[entry]) begin
+        int cluster = origins[entry];
+        if (issued[cluster] == rounds || sync_outstanding(env, cluster, syncs[cluster])) continue;
+        syncs[cluster] =
+            new_request(cluster, OP_DVM_SYNC, line_t'(34'(issued[cluster] + 1)), DVM_SYNC_ID);
+        env.cluster[cluster].submit(syncs[cluster]);
+        issued[cluster]++;
+      end
+    end
+    foreach (origins[entry])
+      while (sync_outstanding(env, origins[entry], syncs[origins[entry]])) env.wait_edges(1);
     env.finish();
   endtask
 
