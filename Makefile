@@ -23,10 +23,11 @@ SIM_DIR      := $(BUILD)/sim
 LOG_DIR      := $(SIM_DIR)/logs
 ELAB_DIR     := $(BUILD)/elab
 SYN_DIR      := $(abspath $(BUILD))/syn-$(SIZE)
+FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: lint elab test model synth clean run-tests
+.PHONY: lint elab test formal model synth clean run-tests
 
 # ============================================================================
 # Lint
@@ -110,6 +111,24 @@ $(LOG_DIR)/%.result:
 	  else status=FAIL; fi; \
 	  echo $$status > $@; \
 	  printf '%-8s %s seed %s\n' $$status $$name $$seed
+
+# ============================================================================
+# Formal
+# ============================================================================
+
+# Every task of the sby file runs, and sby itself fails a task that ends in any
+# status other than the one it expects. The table below is read back from the
+# task folders, so a task that never ran shows as MISSING and fails the target.
+formal:
+	@$(call require,sby)
+	@$(call require,yosys-abc)
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$SECONDS; rc=0; \
+	  (cd formal && sby -j $(JOBS) --prefix $(FORMAL_DIR)/sal sal_home_node.sby) \
+	    > $(FORMAL_DIR)/sby.log 2>&1 || rc=$$?; \
+	  awk -v dir=$(FORMAL_DIR) -v sby_rc=$$rc -v total=$$((SECONDS - start)) \
+	    -f formal/report.awk formal/sal_home_node.sby
 
 # ============================================================================
 # Model checking

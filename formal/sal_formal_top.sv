@@ -17,7 +17,7 @@ module sal_formal_top
     parameter int SNOOPS_IN_FLIGHT    = 2,
     parameter int MEM_READ_IDS        = 2,
     parameter int MEM_WRITE_IDS       = 2,
-    parameter int WRITEBACK_LIMIT     = 6,
+    parameter int WRITEBACK_LIMIT     = 1,
     parameter int IO_LINE_LIMIT       = 2,
 
     // Environment
@@ -32,6 +32,7 @@ module sal_formal_top
     parameter logic [ 7:0] IO_READ_OPS       = 8'h3F,
     parameter logic [ 3:0] IO_WRITE_OPS      = 4'h7,
     parameter int          RESET_CYCLES      = 2,
+    parameter int          COMPLETION_BOUND  = 0,
     parameter int          PROGRESS_BOUND    = 32
 ) (
     input logic                               i_clk,
@@ -39,6 +40,12 @@ module sal_formal_top
     input io_choice_t      [NUM_IO_PORTS-1:0] i_io_choice,
     input memory_choice_t  [             1:0] i_memory_choice
 );
+
+  // Rule R4 only binds when WRITEBACK_LIMIT is at most NUM_TRACKERS -
+  // NUM_RESERVED - 1, which is 1 here, so the full-size value of 6 is not used.
+  if (WRITEBACK_LIMIT > NUM_TRACKERS - NUM_RESERVED - 1) begin : g_limit_check
+    $error("sal_formal_top: WRITEBACK_LIMIT leaves rule R4 without effect");
+  end
 
   // Lines 0x0, 0x4 and 0x8 share filter set 0 and memory port 0. Line 0x1
   // sits in the other bank and on memory port 1.
@@ -158,7 +165,73 @@ module sal_formal_top
       .WRITEBACK_LIMIT    (WRITEBACK_LIMIT),
       .IO_LINE_LIMIT      (IO_LINE_LIMIT)
   ) u_home_node (
-      .*
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cluster_ar_valid(i_cluster_ar_valid),
+      .o_cluster_ar_ready(o_cluster_ar_ready),
+      .i_cluster_ar      (i_cluster_ar),
+      .o_cluster_r_valid (o_cluster_r_valid),
+      .i_cluster_r_ready (i_cluster_r_ready),
+      .o_cluster_r       (o_cluster_r),
+      .i_cluster_aw_valid(i_cluster_aw_valid),
+      .o_cluster_aw_ready(o_cluster_aw_ready),
+      .i_cluster_aw      (i_cluster_aw),
+      .i_cluster_w_valid (i_cluster_w_valid),
+      .o_cluster_w_ready (o_cluster_w_ready),
+      .i_cluster_w       (i_cluster_w),
+      .o_cluster_b_valid (o_cluster_b_valid),
+      .i_cluster_b_ready (i_cluster_b_ready),
+      .o_cluster_b       (o_cluster_b),
+      .o_cluster_ac_valid(o_cluster_ac_valid),
+      .i_cluster_ac_ready(i_cluster_ac_ready),
+      .o_cluster_ac      (o_cluster_ac),
+      .i_cluster_cr_valid(i_cluster_cr_valid),
+      .o_cluster_cr_ready(o_cluster_cr_ready),
+      .i_cluster_cr      (i_cluster_cr),
+      .i_cluster_cd_valid(i_cluster_cd_valid),
+      .o_cluster_cd_ready(o_cluster_cd_ready),
+      .i_cluster_cd      (i_cluster_cd),
+      .i_cluster_rack    (i_cluster_rack),
+      .i_cluster_wack    (i_cluster_wack),
+      .i_io_ar_valid     (i_io_ar_valid),
+      .o_io_ar_ready     (o_io_ar_ready),
+      .i_io_ar           (i_io_ar),
+      .o_io_r_valid      (o_io_r_valid),
+      .i_io_r_ready      (i_io_r_ready),
+      .o_io_r            (o_io_r),
+      .i_io_aw_valid     (i_io_aw_valid),
+      .o_io_aw_ready     (o_io_aw_ready),
+      .i_io_aw           (i_io_aw),
+      .i_io_w_valid      (i_io_w_valid),
+      .o_io_w_ready      (o_io_w_ready),
+      .i_io_w            (i_io_w),
+      .o_io_b_valid      (o_io_b_valid),
+      .i_io_b_ready      (i_io_b_ready),
+      .o_io_b            (o_io_b),
+      .o_mem_ar_valid    (o_mem_ar_valid),
+      .i_mem_ar_ready    (i_mem_ar_ready),
+      .o_mem_ar          (o_mem_ar),
+      .i_mem_r_valid     (i_mem_r_valid),
+      .o_mem_r_ready     (o_mem_r_ready),
+      .i_mem_r           (i_mem_r),
+      .o_mem_aw_valid    (o_mem_aw_valid),
+      .i_mem_aw_ready    (i_mem_aw_ready),
+      .o_mem_aw          (o_mem_aw),
+      .o_mem_w_valid     (o_mem_w_valid),
+      .i_mem_w_ready     (i_mem_w_ready),
+      .o_mem_w           (o_mem_w),
+      .i_mem_b_valid     (i_mem_b_valid),
+      .o_mem_b_ready     (o_mem_b_ready),
+      .i_mem_b           (i_mem_b),
+      .i_apb_psel        (i_apb_psel),
+      .i_apb_penable     (i_apb_penable),
+      .i_apb_pwrite      (i_apb_pwrite),
+      .i_apb_paddr       (i_apb_paddr),
+      .i_apb_pwdata      (i_apb_pwdata),
+      .o_apb_prdata      (o_apb_prdata),
+      .o_apb_pready      (o_apb_pready),
+      .o_apb_pslverr     (o_apb_pslverr),
+      .o_interrupt       (o_interrupt)
   );
 
   sal_props #(
@@ -174,10 +247,77 @@ module sal_formal_top
       .ID_BITS         (1),
       .TRACK_DEPTH     (4),
       .ACK_DEPTH       (4),
+      .COMPLETION_BOUND(COMPLETION_BOUND),
       .PROGRESS_BOUND  (PROGRESS_BOUND),
       .STAMP_WIDTH     (8)
   ) u_props (
-      .*
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cluster_ar_valid(i_cluster_ar_valid),
+      .o_cluster_ar_ready(o_cluster_ar_ready),
+      .i_cluster_ar      (i_cluster_ar),
+      .o_cluster_r_valid (o_cluster_r_valid),
+      .i_cluster_r_ready (i_cluster_r_ready),
+      .o_cluster_r       (o_cluster_r),
+      .i_cluster_aw_valid(i_cluster_aw_valid),
+      .o_cluster_aw_ready(o_cluster_aw_ready),
+      .i_cluster_aw      (i_cluster_aw),
+      .i_cluster_w_valid (i_cluster_w_valid),
+      .o_cluster_w_ready (o_cluster_w_ready),
+      .i_cluster_w       (i_cluster_w),
+      .o_cluster_b_valid (o_cluster_b_valid),
+      .i_cluster_b_ready (i_cluster_b_ready),
+      .o_cluster_b       (o_cluster_b),
+      .o_cluster_ac_valid(o_cluster_ac_valid),
+      .i_cluster_ac_ready(i_cluster_ac_ready),
+      .o_cluster_ac      (o_cluster_ac),
+      .i_cluster_cr_valid(i_cluster_cr_valid),
+      .o_cluster_cr_ready(o_cluster_cr_ready),
+      .i_cluster_cr      (i_cluster_cr),
+      .i_cluster_cd_valid(i_cluster_cd_valid),
+      .o_cluster_cd_ready(o_cluster_cd_ready),
+      .i_cluster_cd      (i_cluster_cd),
+      .i_cluster_rack    (i_cluster_rack),
+      .i_cluster_wack    (i_cluster_wack),
+      .i_io_ar_valid     (i_io_ar_valid),
+      .o_io_ar_ready     (o_io_ar_ready),
+      .i_io_ar           (i_io_ar),
+      .o_io_r_valid      (o_io_r_valid),
+      .i_io_r_ready      (i_io_r_ready),
+      .o_io_r            (o_io_r),
+      .i_io_aw_valid     (i_io_aw_valid),
+      .o_io_aw_ready     (o_io_aw_ready),
+      .i_io_aw           (i_io_aw),
+      .i_io_w_valid      (i_io_w_valid),
+      .o_io_w_ready      (o_io_w_ready),
+      .i_io_w            (i_io_w),
+      .o_io_b_valid      (o_io_b_valid),
+      .i_io_b_ready      (i_io_b_ready),
+      .o_io_b            (o_io_b),
+      .o_mem_ar_valid    (o_mem_ar_valid),
+      .i_mem_ar_ready    (i_mem_ar_ready),
+      .o_mem_ar          (o_mem_ar),
+      .i_mem_r_valid     (i_mem_r_valid),
+      .o_mem_r_ready     (o_mem_r_ready),
+      .i_mem_r           (i_mem_r),
+      .o_mem_aw_valid    (o_mem_aw_valid),
+      .i_mem_aw_ready    (i_mem_aw_ready),
+      .o_mem_aw          (o_mem_aw),
+      .o_mem_w_valid     (o_mem_w_valid),
+      .i_mem_w_ready     (i_mem_w_ready),
+      .o_mem_w           (o_mem_w),
+      .i_mem_b_valid     (i_mem_b_valid),
+      .o_mem_b_ready     (o_mem_b_ready),
+      .i_mem_b           (i_mem_b),
+      .i_apb_psel        (i_apb_psel),
+      .i_apb_penable     (i_apb_penable),
+      .i_apb_pwrite      (i_apb_pwrite),
+      .i_apb_paddr       (i_apb_paddr),
+      .i_apb_pwdata      (i_apb_pwdata),
+      .o_apb_prdata      (o_apb_prdata),
+      .o_apb_pready      (o_apb_pready),
+      .o_apb_pslverr     (o_apb_pslverr),
+      .o_interrupt       (o_interrupt)
   );
 
   // ==========================================================================
@@ -381,5 +521,9 @@ module sal_formal_top
   assert property (@(posedge i_clk) !i_rst_n || !(|(o_cluster_ac_valid & i_cluster_ac_ready)));
   reach_victim :
   assert property (@(posedge i_clk) !i_rst_n || !(|u_props.victim_snoop));
+  reach_dr3 :
+  assert property (@(posedge i_clk) !i_rst_n || !(|u_props.cover_dr3_full));
+  reach_dr7 :
+  assert property (@(posedge i_clk) !i_rst_n || !(|u_props.cover_dr7));
 
 endmodule

@@ -14,6 +14,7 @@ module sal_props
     parameter int                                        MEM_WRITE_IDS    = 16,
     parameter int                                        NUM_LINES        = 1,
     parameter logic [NUM_LINES-1:0][LINE_ADDR_WIDTH-1:0] WATCH_LINES      = '0,
+    parameter bit                                        LEARN_LINES      = 1'b0,
     parameter int                                        ID_BITS          = REQ_ID_WIDTH,
     parameter int                                        TRACK_DEPTH      = 64,
     parameter int                                        ACK_DEPTH        = 64,
@@ -21,8 +22,7 @@ module sal_props
     parameter int                                        PROGRESS_BOUND   = 0,
     parameter int                                        STAMP_WIDTH      = 32
 ) (
-    // The ports mirror sal_home_node so that the monitor binds with .*, and some
-    // of them are not observed
+    // The ports mirror sal_home_node, and some of them are not observed
     /* verilator lint_off UNUSEDSIGNAL */
     input logic i_clk,
     input logic i_rst_n,
@@ -175,11 +175,13 @@ module sal_props
   // Helpers
   // ==========================================================================
 
-  function automatic line_ref_t lookup(logic [LINE_ADDR_WIDTH-1:0] line);
+  function automatic line_ref_t lookup(logic [LINE_ADDR_WIDTH-1:0] line,
+                                       logic [NUM_LINES-1:0][LINE_ADDR_WIDTH-1:0] table_line,
+                                       logic [NUM_LINES-1:0] table_valid);
     line_ref_t where;
     where = '0;
     for (int k = 0; k < NUM_LINES; k++) begin
-      if (line == WATCH_LINES[k]) begin
+      if (table_valid[k] && line == table_line[k]) begin
         where.watched = 1'b1;
         where.line    = index_t'(k);
       end
@@ -316,6 +318,67 @@ module sal_props
   stamp_t quiet_r;
 
   // ==========================================================================
+  // Watched lines
+  // ==========================================================================
+
+  logic [NUM_LINES-1:0][LINE_ADDR_WIDTH-1:0] watch_line;
+  logic [NUM_LINES-1:0] watch_valid;
+
+  if (LEARN_LINES) begin : g_learn
+    // A line is watched from its first request after reset, when every cache
+    // is empty, and keeps its slot until the next reset. Lines that find the
+    // table full are never watched, so no line is watched with a gap.
+    logic [NUM_LINES-1:0][LINE_ADDR_WIDTH-1:0] learned_line_r;
+    logic [NUM_LINES-1:0]                      learned_valid_r;
+
+    always_comb begin
+      watch_line  = learned_line_r;
+      watch_valid = learned_valid_r;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int ch = 0; ch < 2; ch++) begin
+          logic                         handshake;
+          logic   [LINE_ADDR_WIDTH-1:0] line;
+          logic                         known;
+          logic                         free;
+          index_t                       slot;
+
+          handshake = ch == READ ? ar_valid[p] && ar_ready[p] && !is_mbd_op(ar[p].opcode) :
+              aw_valid[p] && aw_ready[p] && !is_mbd_op(aw[p].opcode);
+          line      = ch == READ ? ar[p].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH] :
+                                   aw[p].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+          known = 1'b0;
+          free = 1'b0;
+          slot = '0;
+          for (int k = NUM_LINES - 1; k >= 0; k--) begin
+            if (watch_valid[k] && watch_line[k] == line) known = 1'b1;
+            if (!watch_valid[k]) begin
+              free = 1'b1;
+              slot = index_t'(k);
+            end
+          end
+          if (handshake && !known && free) begin
+            watch_valid[slot] = 1'b1;
+            watch_line[slot]  = line;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        learned_valid_r <= '0;
+        learned_line_r  <= '0;
+      end else begin
+        learned_valid_r <= watch_valid;
+        learned_line_r  <= watch_line;
+      end
+    end
+  end else begin : g_fixed
+    assign watch_line  = WATCH_LINES;
+    assign watch_valid = '1;
+  end
+
+  // ==========================================================================
   // Requester port events
   // ==========================================================================
 
@@ -339,33 +402,35 @@ module sal_props
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      ar_handshake[p]            = ar_valid[p] && ar_ready[p];
-      aw_handshake[p]            = aw_valid[p] && aw_ready[p];
-      r_handshake[p]             = r_valid[p] && r_ready[p];
-      r_done[p]                  = r_handshake[p] && r[p].last;
-      b_handshake[p]             = b_valid[p] && b_ready[p];
-      ar_group[p]                = ar[p].id[ID_BITS-1:0];
-      aw_group[p]                = aw[p].id[ID_BITS-1:0];
-      r_group[p]                 = r[p].id[ID_BITS-1:0];
-      b_group[p]                 = b[p].id[ID_BITS-1:0];
+      ar_handshake[p] = ar_valid[p] && ar_ready[p];
+      aw_handshake[p] = aw_valid[p] && aw_ready[p];
+      r_handshake[p] = r_valid[p] && r_ready[p];
+      r_done[p] = r_handshake[p] && r[p].last;
+      b_handshake[p] = b_valid[p] && b_ready[p];
+      ar_group[p] = ar[p].id[ID_BITS-1:0];
+      aw_group[p] = aw[p].id[ID_BITS-1:0];
+      r_group[p] = r[p].id[ID_BITS-1:0];
+      b_group[p] = b[p].id[ID_BITS-1:0];
 
-      ar_record[p].where         = lookup(ar[p].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH]);
+      ar_record[p].where =
+          lookup(ar[p].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH], watch_line, watch_valid);
       ar_record[p].where.watched = ar_record[p].where.watched && !is_mbd_op(ar[p].opcode);
-      ar_record[p].opcode        = ar[p].opcode;
-      ar_record[p].beats         = expected_beats(ar[p].opcode, ar[p].len);
-      ar_record[p].stamp         = now_r;
-      aw_record[p].where         = lookup(aw[p].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH]);
+      ar_record[p].opcode = ar[p].opcode;
+      ar_record[p].beats = expected_beats(ar[p].opcode, ar[p].len);
+      ar_record[p].stamp = now_r;
+      aw_record[p].where =
+          lookup(aw[p].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH], watch_line, watch_valid);
       aw_record[p].where.watched = aw_record[p].where.watched && !is_mbd_op(aw[p].opcode);
-      aw_record[p].opcode        = aw[p].opcode;
-      aw_record[p].beats         = 3'd1;
-      aw_record[p].stamp         = now_r;
+      aw_record[p].opcode = aw[p].opcode;
+      aw_record[p].beats = 3'd1;
+      aw_record[p].stamp = now_r;
 
-      r_known[p]                 = count_r[p][READ][r_group[p]] != '0;
-      b_known[p]                 = count_r[p][WRITE][b_group[p]] != '0;
-      r_head[p]                  = request_r[p][READ][r_group[p]][head_r[p][READ][r_group[p]]];
-      b_head[p]                  = request_r[p][WRITE][b_group[p]][head_r[p][WRITE][b_group[p]]];
-      ar_room[p]                 = count_r[p][READ][ar_group[p]] < (SLOT_WIDTH + 1)'(TRACK_DEPTH);
-      aw_room[p]                 = count_r[p][WRITE][aw_group[p]] < (SLOT_WIDTH + 1)'(TRACK_DEPTH);
+      r_known[p] = count_r[p][READ][r_group[p]] != '0;
+      b_known[p] = count_r[p][WRITE][b_group[p]] != '0;
+      r_head[p] = request_r[p][READ][r_group[p]][head_r[p][READ][r_group[p]]];
+      b_head[p] = request_r[p][WRITE][b_group[p]][head_r[p][WRITE][b_group[p]]];
+      ar_room[p] = count_r[p][READ][ar_group[p]] < (SLOT_WIDTH + 1)'(TRACK_DEPTH);
+      aw_room[p] = count_r[p][WRITE][aw_group[p]] < (SLOT_WIDTH + 1)'(TRACK_DEPTH);
     end
   end
 
@@ -392,7 +457,8 @@ module sal_props
       cr_handshake[c] = i_cluster_cr_valid[c] && o_cluster_cr_ready[c];
       cd_done[c] = i_cluster_cd_valid[c] && o_cluster_cd_ready[c] && i_cluster_cd[c].last;
       ac_record[c].line_snoop = o_cluster_ac[c].snoop inside {[SNP_READ_ONCE : SNP_MAKE_INVALID]};
-      ac_record[c].where = lookup(o_cluster_ac[c].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH]);
+      ac_record[c].where =
+          lookup(o_cluster_ac[c].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH], watch_line, watch_valid);
       ac_record[c].where.watched = ac_record[c].where.watched && ac_record[c].line_snoop;
       ac_record[c].snoop = o_cluster_ac[c].snoop;
       cr_snoop[c] = cr_queue_r[c][cr_head_r[c]];
@@ -426,12 +492,14 @@ module sal_props
   always_comb begin
     for (int m = 0; m < 2; m++) begin
       mem_ar_handshake[m] = o_mem_ar_valid[m] && i_mem_ar_ready[m];
-      mem_r_handshake[m]  = i_mem_r_valid[m] && o_mem_r_ready[m];
-      mem_r_done[m]       = mem_r_handshake[m] && i_mem_r[m].last;
+      mem_r_handshake[m] = i_mem_r_valid[m] && o_mem_r_ready[m];
+      mem_r_done[m] = mem_r_handshake[m] && i_mem_r[m].last;
       mem_aw_handshake[m] = o_mem_aw_valid[m] && i_mem_aw_ready[m];
-      mem_b_handshake[m]  = i_mem_b_valid[m] && o_mem_b_ready[m];
-      mem_ar_line[m]      = lookup(o_mem_ar[m].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH]);
-      mem_aw_line[m]      = lookup(o_mem_aw[m].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH]);
+      mem_b_handshake[m] = i_mem_b_valid[m] && o_mem_b_ready[m];
+      mem_ar_line[m] =
+          lookup(o_mem_ar[m].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH], watch_line, watch_valid);
+      mem_aw_line[m] =
+          lookup(o_mem_aw[m].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH], watch_line, watch_valid);
     end
 
     line_writing      = '0;
@@ -813,6 +881,8 @@ module sal_props
   logic [             1:0] read_after_write;
   logic [             1:0] write_issue;
   logic [             1:0] write_alone;
+  logic [   NUM_PORTS-1:0] response_done;
+  logic [   NUM_PORTS-1:0] response_after_snoops;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -834,6 +904,20 @@ module sal_props
       read_after_write[m]  = !line_writing[mem_ar_line[m].line];
       write_issue[m]       = mem_aw_handshake[m] && mem_aw_line[m].watched;
       write_alone[m]       = !line_writing[mem_aw_line[m].line];
+    end
+
+    // An I/O write may release its line before its B, and a refused request
+    // never takes its line, so neither is checked
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic read_final;
+      logic write_final;
+      read_final  = r_done[p] && r_known[p] && r_head[p].where.watched &&
+                    r[p].resp.resp == RESP_OKAY;
+      write_final = p < NUM_CLUSTERS && b_handshake[p] && b_known[p] &&
+                    b_head[p].where.watched && b[p].resp == RESP_OKAY;
+      response_done[p] = read_final || write_final;
+      response_after_snoops[p] = (!read_final || !line_snooped[r_head[p].where.line]) &&
+                                 (!write_final || !line_snooped[b_head[p].where.line]);
     end
   end
 
@@ -1087,6 +1171,8 @@ module sal_props
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_formal
+    p1_response_after_snoops :
+    assert property (@(posedge i_clk) !i_rst_n || !response_done[p] || response_after_snoops[p]);
     p2_r_expected :
     assert property (@(posedge i_clk) !i_rst_n || !r_valid[p] || r_known[p]);
     p2_b_expected :
@@ -1130,9 +1216,7 @@ module sal_props
     assert property (@(posedge i_clk) !i_rst_n || quiet_r < stamp_t'(PROGRESS_BOUND));
   end
 
-`endif
-
-`ifdef SAL_SVA
+`else
 
   // ==========================================================================
   // The same properties as concurrent SVA for simulation
@@ -1189,6 +1273,8 @@ module sal_props
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_sva
+    p1_response_after_snoops :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) response_done[p] |-> response_after_snoops[p]);
     p2_r_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid[p] |-> r_known[p]);
     p2_b_expected :
