@@ -1283,6 +1283,12 @@ target that leaves the domain later still answers what it was sent. When no
 other cluster is in the domain, the R beat and, for a Sync, the DVM Complete
 snoop follow without waiting.
 
+A Sync stops counting against its originator at the CR handshake of its
+``SNP_DVM_COMPLETE`` snoop, whatever other DVM snoops are still outstanding. A
+new Sync from that cluster whose AR handshake is in the same cycle as that CR
+or later is accepted. One that arrives earlier gets SLVERR as a second
+outstanding Sync (Table 29).
+
 4.9 Filter victims
 ------------------
 
@@ -1871,7 +1877,9 @@ drain. Clearing a cluster's enable starts the drain:
    DVM message or Sync that it issued is outstanding, up to its CR to the DVM
    Complete sent for its Sync. The cluster then leaves the domain. It gets
    no new snoops or DVM snoops, and its presence bits count as clear for
-   targets, granted states and victim choice.
+   targets, granted states and victim choice. A line snoop to it that was
+   decided before it left but not yet issued is dropped, and the request goes
+   on as if the cluster had answered without data.
 4. DRAINED reads 1 once the cluster is out of the domain, no snoop or DVM
    snoop to it is queued or in flight, and no Sync waits for its DVM Complete.
    The cluster may then be powered down.

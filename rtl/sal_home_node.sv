@@ -221,6 +221,7 @@ module sal_home_node
   sal_dvm_job_t                               dvm_job;
   logic                                       dvm_done_valid;
   sal_dvm_done_t                              dvm_done;
+  logic              [NUM_CLUSTERS-1:0]       dvm_complete_cr;
   logic              [NUM_CLUSTERS-1:0]       snoop_data_valid;
   logic              [NUM_CLUSTERS-1:0]       snoop_data_ready;
   sal_snoop_data_t   [NUM_CLUSTERS-1:0]       snoop_data;
@@ -381,8 +382,8 @@ module sal_home_node
     .i_mbd_b_valid         (mbd_b_valid),
     .o_mbd_b_ready         (mbd_b_ready),
     .i_mbd_b               (mbd_b),
-    .i_rack                (i_cluster_rack),
-    .i_wack                (i_cluster_wack),
+    .i_rack                (i_cluster_rack & {NUM_CLUSTERS{filter_clear_done}}),
+    .i_wack                (i_cluster_wack & {NUM_CLUSTERS{filter_clear_done}}),
     .o_port_pending        (port_pending),
     .o_cluster_busy        (tracker_cluster_busy),
     .o_error_valid         (error_valid[ERR_SRC_TRACKER]),
@@ -430,6 +431,8 @@ module sal_home_node
   ) u_snoop_engine (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
+    .i_enable           (filter_clear_done),
+    .i_in_domain        (in_domain),
     .o_ac_valid         (o_cluster_ac_valid),
     .i_ac_ready         (i_cluster_ac_ready),
     .o_ac               (o_cluster_ac),
@@ -450,6 +453,7 @@ module sal_home_node
     .i_dvm_job          (dvm_job),
     .o_dvm_done_valid   (dvm_done_valid),
     .o_dvm_done         (dvm_done),
+    .o_dvm_complete_cr  (dvm_complete_cr),
     .o_data_valid       (snoop_data_valid),
     .i_data_ready       (snoop_data_ready),
     .o_data             (snoop_data),
@@ -576,6 +580,7 @@ module sal_home_node
     .o_dvm_job          (dvm_job),
     .i_dvm_done_valid   (dvm_done_valid),
     .i_dvm_done         (dvm_done),
+    .i_dvm_complete_cr  (dvm_complete_cr),
     .o_stream_valid     (mbd_stream_valid),
     .i_stream_ready     (mbd_stream_ready),
     .o_stream           (mbd_stream),
@@ -664,7 +669,8 @@ module sal_home_node
 
   // No requester transfer is accepted before the filter clear ends
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !filter_clear_done |-> !(|port_ar_ready) && !(|port_aw_ready) && !(|port_w_ready))
+      !filter_clear_done |-> !(|port_ar_ready) && !(|port_aw_ready) && !(|port_w_ready) &&
+                             !(|o_cluster_cr_ready) && !(|o_cluster_cd_ready))
   else $error("sal_home_node: requester READY during the filter clear");
 `endif
 

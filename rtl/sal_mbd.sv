@@ -24,11 +24,12 @@ module sal_mbd
     input logic [          1:0][MEM_WRITE_IDS-1:0] i_posted_pending,
 
     // DVM snoops through the snoop engine
-    output logic          o_dvm_job_valid,
-    input  logic          i_dvm_job_ready,
-    output sal_dvm_job_t  o_dvm_job,
-    input  logic          i_dvm_done_valid,
-    input  sal_dvm_done_t i_dvm_done,
+    output logic                             o_dvm_job_valid,
+    input  logic                             i_dvm_job_ready,
+    output sal_dvm_job_t                     o_dvm_job,
+    input  logic                             i_dvm_done_valid,
+    input  sal_dvm_done_t                    i_dvm_done,
+    input  logic          [NUM_CLUSTERS-1:0] i_dvm_complete_cr,
 
     // Responses
     output logic                                o_stream_valid,
@@ -311,6 +312,7 @@ module sal_mbd
       .o_dvm_job               (o_dvm_job),
       .i_dvm_done_valid        (i_dvm_done_valid),
       .i_dvm_done              (i_dvm_done),
+      .i_complete_cr           (i_dvm_complete_cr),
       .o_response_valid        (dvm_response_valid),
       .o_response_id           (dvm_response_id),
       .o_response_error        (dvm_response_error),

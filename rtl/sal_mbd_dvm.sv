@@ -23,11 +23,12 @@ module sal_mbd_dvm
     output logic [NUM_CLUSTERS-1:0] o_complete_response_busy,
 
     // DVM snoops through the snoop engine
-    output logic          o_dvm_job_valid,
-    input  logic          i_dvm_job_ready,
-    output sal_dvm_job_t  o_dvm_job,
-    input  logic          i_dvm_done_valid,
-    input  sal_dvm_done_t i_dvm_done,
+    output logic                             o_dvm_job_valid,
+    input  logic                             i_dvm_job_ready,
+    output sal_dvm_job_t                     o_dvm_job,
+    input  logic                             i_dvm_done_valid,
+    input  sal_dvm_done_t                    i_dvm_done,
+    input  logic          [NUM_CLUSTERS-1:0] i_complete_cr,
 
     // R beats owed: message, Sync and DVM Complete, one group per kind
     output logic [3*NUM_CLUSTERS-1:0]                   o_response_valid,
@@ -225,6 +226,7 @@ module sal_mbd_dvm
   logic [NUM_CLUSTERS-1:0]                   complete_response_error_r;
   logic [NUM_CLUSTERS-1:0][REQ_ID_WIDTH-1:0] complete_response_id_r;
   logic [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0] complete_clear;
+  logic [NUM_CLUSTERS-1:0]                   complete_waiting;
 
   always_comb begin
     complete_clear = '0;
@@ -240,11 +242,14 @@ module sal_mbd_dvm
     logic sync_granted;
     logic complete_granted;
     logic done_here;
+    logic complete_cr_here;
 
-    assign message_granted  = job_take && job_grant[cluster];
-    assign sync_granted     = job_take && job_grant[NUM_CLUSTERS+cluster];
+    assign message_granted = job_take && job_grant[cluster];
+    assign sync_granted = job_take && job_grant[NUM_CLUSTERS+cluster];
     assign complete_granted = job_take && job_grant[2*NUM_CLUSTERS+cluster];
-    assign done_here        = i_dvm_done_valid && i_dvm_done.origin == PORT_WIDTH'(cluster);
+    assign done_here = i_dvm_done_valid && i_dvm_done.origin == PORT_WIDTH'(cluster);
+    assign complete_waiting[cluster] = complete_state_r[cluster] == COMPLETE_WAIT;
+    assign complete_cr_here = i_complete_cr[cluster] && complete_waiting[cluster];
 
     // Message
     always_ff @(posedge i_clk) begin
@@ -319,7 +324,7 @@ module sal_mbd_dvm
             end
           end
           SYNC_RESPONDED: begin
-            if (complete_state_r[cluster] == COMPLETE_DONE) begin
+            if (complete_state_r[cluster] == COMPLETE_DONE || complete_cr_here) begin
               sync_state_r[cluster] <= SYNC_IDLE;
             end
           end
@@ -363,8 +368,9 @@ module sal_mbd_dvm
             end
           end
           COMPLETE_WAIT: begin
-            if (done_here && i_dvm_done.snoop == SNP_DVM_COMPLETE) begin
-              complete_state_r[cluster] <= COMPLETE_DONE;
+            if (complete_cr_here) begin
+              complete_state_r[cluster] <= sync_state_r[cluster] == SYNC_RESPONDED ?
+                  COMPLETE_IDLE : COMPLETE_DONE;
             end
           end
           COMPLETE_DONE: begin
@@ -469,9 +475,8 @@ module sal_mbd_dvm
   else $error("sal_mbd_dvm: DVM Sync done with no Sync waiting");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dvm_done_valid && i_dvm_done.snoop == SNP_DVM_COMPLETE
-      |-> complete_state_r[CLUSTER_WIDTH'(i_dvm_done.origin)] == COMPLETE_WAIT)
-  else $error("sal_mbd_dvm: DVM Complete done with no Complete waiting");
+    (i_complete_cr & ~complete_waiting) == '0)
+  else $error("sal_mbd_dvm: CR to a DVM Complete with no Complete waiting");
 
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_checks
     // At most one Sync per originator, so a target owes fewer Completes than

@@ -11,6 +11,8 @@ module sal_snoop_engine
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
+    input  logic                               i_enable,
+    input  logic            [NUM_CLUSTERS-1:0] i_in_domain,
     output logic            [NUM_CLUSTERS-1:0] o_ac_valid,
     input  logic            [NUM_CLUSTERS-1:0] i_ac_ready,
     output sal_ac_t         [NUM_CLUSTERS-1:0] o_ac,
@@ -31,6 +33,7 @@ module sal_snoop_engine
     input  sal_dvm_job_t                       i_dvm_job,
     output logic                               o_dvm_done_valid,
     output sal_dvm_done_t                      o_dvm_done,
+    output logic            [NUM_CLUSTERS-1:0] o_dvm_complete_cr,
     output logic            [NUM_CLUSTERS-1:0] o_data_valid,
     input  logic            [NUM_CLUSTERS-1:0] i_data_ready,
     output sal_snoop_data_t [NUM_CLUSTERS-1:0] o_data,
@@ -91,6 +94,7 @@ module sal_snoop_engine
   logic       [  DVM_SLOT_BITS:0] dvm_count_r;
   logic                           job_accept;
   logic                           dvm_accept;
+  logic       [ NUM_CLUSTERS-1:0] job_targets;
   logic       [DVM_SLOT_BITS-1:0] dvm_tail_r;
   job_entry_t                     line_entry;
   job_entry_t                     dvm_entry;
@@ -108,6 +112,10 @@ module sal_snoop_engine
 
   assign job_accept        = i_job_valid && o_job_ready;
   assign dvm_accept        = i_dvm_job_valid && o_dvm_job_ready;
+
+  // A line snoop decided before its target left the domain is dropped for
+  // that target here. The drained status counts only what reached this unit.
+  assign job_targets       = i_job.targets[NUM_CLUSTERS-1:0] & i_in_domain;
 
   assign line_entry.is_dvm = 1'b0;
   assign line_entry.id     = i_job.tracker;
@@ -133,7 +141,7 @@ module sal_snoop_engine
   logic          [NUM_CLUSTERS-1:0] unexpected_cd;
   logic          [NUM_CLUSTERS-1:0] snoop_error;
 
-  // CR is always taken once out of reset (a drained cluster included)
+  // CR is always taken once the filter clear ends, from a drained cluster too
   logic                             active_r;
   logic          [NUM_CLUSTERS-1:0] cr_taken;
 
@@ -145,7 +153,7 @@ module sal_snoop_engine
     end
   end
 
-  assign o_cr_ready = {NUM_CLUSTERS{active_r}};
+  assign o_cr_ready = {NUM_CLUSTERS{active_r && i_enable}};
   assign cr_taken   = i_cr_valid & o_cr_ready;
 
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster
@@ -177,7 +185,7 @@ module sal_snoop_engine
     logic                              cd_last_pop;
 
     assign queue_empty = queue_count_r == '0;
-    assign line_push = job_accept && i_job.targets[cluster];
+    assign line_push = job_accept && job_targets[cluster];
     assign dvm_push = dvm_accept && i_dvm_job.targets[cluster];
 
     assign ac_free = !ac_valid_r || i_ac_ready[cluster];
@@ -313,6 +321,7 @@ module sal_snoop_engine
     logic    cd_valid;
     logic    cd_pop;
     sal_cd_t cd_beat;
+    logic    cd_buffer_ready;
     logic    cd_matched;
 
     sal_skid_buffer #(
@@ -320,16 +329,17 @@ module sal_snoop_engine
     ) u_cd_buffer (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_cd_valid[cluster]),
-        .o_ready(o_cd_ready[cluster]),
+        .i_valid(i_cd_valid[cluster] && i_enable),
+        .o_ready(cd_buffer_ready),
         .i_data (i_cd[cluster]),
         .o_valid(cd_valid),
         .i_ready(cd_pop),
         .o_data (cd_beat)
     );
 
-    assign cd_matched  = cd_valid && data_valid;
-    assign cd_pop      = cd_valid && (!data_valid || !data_head.write || i_data_ready[cluster]);
+    assign o_cd_ready[cluster] = cd_buffer_ready && i_enable;
+    assign cd_matched = cd_valid && data_valid;
+    assign cd_pop = cd_valid && (!data_valid || !data_head.write || i_data_ready[cluster]);
     assign cd_last_pop = cd_matched && cd_pop && cd_beat.last;
 
     sal_fifo #(
@@ -474,7 +484,7 @@ module sal_snoop_engine
     pending_nxt = pending_r;
     for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
       if (job_accept && 32'(i_job.tracker) == tracker) begin
-        pending_nxt[tracker] = i_job.targets[NUM_CLUSTERS-1:0];
+        pending_nxt[tracker] = job_targets;
       end
       for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
         if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
@@ -641,6 +651,15 @@ module sal_snoop_engine
   assign o_dvm_done.origin     = dvm_origin_r[dvm_head_r];
   assign o_dvm_done.snoop      = dvm_snoop_r[dvm_head_r];
   assign o_dvm_done.error_seen = dvm_error_r[dvm_head_r];
+
+  // The CR to a DVM Complete ends the originator's Sync at once. Waiting for
+  // the in-order done would let a slow older DVM job hold the Sync open after
+  // the cluster may already have sent its next one.
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_dvm_complete_cr
+    assign o_dvm_complete_cr[cluster] = response_valid[cluster] &&
+        response_entry[cluster].is_dvm &&
+        dvm_snoop_r[DVM_SLOT_BITS'(response_entry[cluster].id)] == SNP_DVM_COMPLETE;
+  end
 
   // ==========================================================================
   // Error reports

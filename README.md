@@ -41,7 +41,7 @@ The features below are built and exercised by the tests that `make test` runs.
 | Snoop engine with eight snoops in flight per cluster and CD bypass to R | Built and tested |
 | Line data buffer with masked merges | Built; merges tested with WriteUnique over SharedDirty |
 | Two AXI4 memory ports with same-line write-before-read ordering | Built and tested |
-| Barriers, DVM forwarding and DVM Sync collection | Built; DVM Sync tested with a draining cluster, concurrent Syncs fail (known issues), barriers not yet tested at the top level |
+| Barriers, DVM forwarding and DVM Sync collection | Built; DVM Syncs tested with a draining cluster and from two clusters at once, barriers not yet tested at the top level |
 | APB register file, drain and broadcast mode | Built; ID, error log and drain tested, a mode switch under traffic not yet tested |
 
 ## Use
@@ -98,7 +98,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Layout-size netlist of 201,091 cells | Five times the 40,000 cells of a whole-block layout. The line data buffer alone (68,633 cells) is past that size, so even a unit-by-unit layout needs area work first (design review DR10). |
 | No layout, full-size synthesis, proofs, coverage or mutants | `make pnr`, `make formal`, coverage and the mutant table are not yet built. `make synth SIZE=full` has not been run. |
 | Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
-| Test dvm_sync_concurrent fails | When two clusters issue DVM Syncs back to back, a cluster's new Sync sent right after its CR to the previous DVM Complete gets SLVERR as a second outstanding Sync. |
 | Barriers, DVM messages, broadcast mode switched under traffic | Built but not yet tested at the top level, except DVM Syncs in the drain and concurrent-Sync tests. |
 | Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
 | Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
