@@ -26,7 +26,7 @@ SYN_DIR      := $(abspath $(BUILD))/syn-$(SIZE)
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: lint elab test model synth clean run-tests
+.PHONY: lint elab test mutants model synth clean run-tests
 
 # ============================================================================
 # Lint
@@ -110,6 +110,15 @@ $(LOG_DIR)/%.result:
 	  else status=FAIL; fi; \
 	  echo $$status > $@; \
 	  printf '%-8s %s seed %s\n' $$status $$name $$seed
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+# Each row of dv/mutants/table.tsv is built and run on its own, JOBS rows at once
+mutants:
+	@$(call require,verilator)
+	dv/mutants/run.sh $(BUILD) $(JOBS)
 
 # ============================================================================
 # Model checking

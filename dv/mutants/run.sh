@@ -1,0 +1,159 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply each mutant to a copy of rtl/ and run its test
+# ============================================================================
+#
+# Usage: dv/mutants/run.sh BUILD_DIR [JOBS] [ID...]
+#
+# A row is killed when its test fails, the cycle watchdog included. A build
+# error or a wall-clock time-out is no kill. Rows marked eqy must pass their
+# equivalence proof, and waived rows are listed with their reason.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+root=$PWD
+
+readonly TABLE=dv/mutants/table.tsv
+readonly TESTLIST=dv/tests/testlist
+readonly TEST_TIMEOUT=900
+
+build=$(realpath -m "${1:?usage: $0 BUILD_DIR [JOBS] [ID...]}")/mutants
+jobs=${2:-3}
+shift $(($# < 2 ? $# : 2))
+selected=" $* "
+
+mkdir -p "$build"
+export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+
+# ============================================================================
+# One row
+# ============================================================================
+
+apply_row() {
+  local file=$1 line=$2 old=$3 new=$4 tree=$5
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  cp -r rtl "$tree/rtl"
+  ln -s "$root/dv" "$tree/dv"
+  ln -s "$root/rtl" "$tree/gold"
+
+  # The row's line is found by its text, nearest its recorded number
+  awk -v line="$line" -v old="$old" -v new="$new" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); lines[NR] = $0 }
+    text == old { distance = NR > line ? NR - line : line - NR
+                  if (best == 0 || distance < best_distance) { best = NR; best_distance = distance } }
+    END {
+      if (best == 0) exit 3
+      for (n = 1; n <= NR; n++) {
+        if (n == best) { match(lines[n], /^[ \t]*/); print substr(lines[n], 1, RLENGTH) new }
+        else print lines[n]
+      }
+    }' "$file" > "$tree/$file"
+}
+
+# Mutant builds skip C++ optimization and keep going past lint warnings
+build_tree() {
+  local tree=$1
+  (cd "$tree" && verilator --binary --quiet-build --quiet-stats --timing --assert -j 2 \
+     --x-initial unique --x-assign unique -Wno-fatal --top-module sal_tb \
+     -Mdir sim -o Vsal_tb -CFLAGS -O0 rtl/lint/verilator.vlt -f dv/sal_tb.f)
+}
+
+run_row() {
+  local id=$1 file=$2 line=$3 test=$4 seed=$5 old=$6 new=$7
+  local tree=$build/$id log=$build/$id.log status rc last start
+
+  start=$(date +%s)
+  if ! apply_row "$file" "$line" "$old" "$new" "$tree"; then
+    echo "LINE-GONE" > "$build/$id.status"
+    return
+  fi
+  if ! build_tree "$tree" > "$log" 2>&1; then
+    echo "NO-BUILD" > "$build/$id.status"
+    return
+  fi
+  echo "build $(($(date +%s) - start)) s" >> "$log"
+
+  rc=0
+  (cd "$tree" && timeout -k 10 $TEST_TIMEOUT sim/Vsal_tb +TEST="$test" +SEED="$seed" \
+     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+quiet) >> "$log" 2>&1 || rc=$?
+  last=$(grep -v '^- ' "$log" | grep -v '^build ' | tail -n 1 || true)
+  if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then status=TIMEOUT
+  elif [ $rc -eq 0 ] && [ "$last" = "TEST PASSED" ]; then status=SURVIVED
+  else status=KILLED
+  fi
+  echo "total $(($(date +%s) - start)) s" >> "$log"
+  echo "$status" > "$build/$id.status"
+}
+
+prove_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5
+  local tree=$build/$id
+  if ! apply_row "$file" "$line" "$old" "$new" "$tree"; then
+    echo "LINE-GONE" > "$build/$id.status"
+    return
+  fi
+  if (cd "$tree" && eqy -f "$root/dv/mutants/$id.eqy" -d eqy > "$build/$id.log" 2>&1); then
+    echo "EQUIVALENT" > "$build/$id.status"
+  else
+    echo "NOT-PROVED" > "$build/$id.status"
+  fi
+}
+
+# ============================================================================
+# Rows
+# ============================================================================
+
+rows=$(awk -F'\t' '!/^#/ && NF >= 11' "$TABLE")
+test -n "$rows" || { echo "error: $TABLE has no rows" >&2; exit 1; }
+
+pids=()
+while IFS=$'\t' read -r id unit file line class operator test seed old new reason; do
+  if [ "$selected" != "  " ] && [[ $selected != *" $id "* ]]; then continue; fi
+  rm -f "$build/$id.status"
+  case $test in
+    waived)
+      echo "WAIVED" > "$build/$id.status"
+      continue
+      ;;
+    eqy)
+      prove_row "$id" "$file" "$line" "$old" "$new" &
+      ;;
+    *)
+      if ! awk -v test="$test" -v seed="$seed" '{ sub(/#.*/, "") }
+             $1 == test && $2 == seed && $3 != "known-issue" { found = 1 } END { exit !found }' \
+             "$TESTLIST"; then
+        echo "NO-TEST" > "$build/$id.status"
+        continue
+      fi
+      run_row "$id" "$file" "$line" "$test" "$seed" "$old" "$new" &
+      ;;
+  esac
+  pids+=($!)
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
+done <<< "$rows"
+for pid in "${pids[@]}"; do wait "$pid" || true; done
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+failed=0
+while IFS=$'\t' read -r id unit file line class operator test seed old new reason; do
+  if [ "$selected" != "  " ] && [[ $selected != *" $id "* ]]; then continue; fi
+  status=$(cat "$build/$id.status" 2> /dev/null || echo MISSING)
+  case $status in
+    KILLED | EQUIVALENT) ;;
+    WAIVED) echo "waived: $id $reason" ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+  printf '%-10s %s %s %s\n' "$status" "$id" "$unit" "$test"
+done <<< "$rows"
+
+waived=$(awk -F'\t' '!/^#/ && $7 == "waived"' "$TABLE" | wc -l)
+if [ "$waived" -gt 2 ]; then
+  echo "error: $waived rows waived, at most two are allowed" >&2
+  failed=$((failed + 1))
+fi
+test $failed -eq 0 || { echo "mutants: $failed rows not killed" >&2; exit 1; }
+echo "mutants: every row killed, proved equivalent or waived"
