@@ -41,7 +41,7 @@ The features below are built and exercised by the tests that `make test` runs.
 | Snoop engine with eight snoops in flight per cluster and CD bypass to R | Built and tested |
 | Line data buffer with masked merges | Built; merges tested with WriteUnique over SharedDirty |
 | Two AXI4 memory ports with same-line write-before-read ordering | Built and tested |
-| Barriers, DVM forwarding and DVM Sync collection | Built; DVM Syncs tested with a draining cluster and from two clusters at once, barriers not yet tested at the top level |
+| Barriers, DVM forwarding and DVM Sync collection | Built; DVM Syncs tested with a draining cluster and from two clusters at once, a second outstanding barrier tested |
 | APB register file, drain and broadcast mode | Built; ID, error log and drain tested, a mode switch under traffic not yet tested |
 
 ## Use
