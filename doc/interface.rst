@@ -1284,9 +1284,10 @@ other cluster is in the domain, the R beat and, for a Sync, the DVM Complete
 snoop follow without waiting.
 
 A Sync stops counting against its originator at the CR handshake of its
-``SNP_DVM_COMPLETE`` snoop, whatever other DVM snoops are still outstanding. A
-new Sync from that cluster whose AR handshake is in the same cycle as that CR
-or later is accepted. One that arrives earlier gets SLVERR as a second
+``SNP_DVM_COMPLETE`` snoop, whatever other DVM snoops are still outstanding,
+or at the R handshake of the Sync if that comes later. A new Sync from that
+cluster whose AR handshake is in the same cycle as the later of the two or
+after it is accepted. One that arrives earlier gets SLVERR as a second
 outstanding Sync (Table 29).
 
 4.9 Filter victims
