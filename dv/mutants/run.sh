@@ -7,7 +7,8 @@
 #
 # A row is killed when its test fails, the cycle watchdog included. A build
 # error or a wall-clock time-out is no kill. Rows marked eqy must pass their
-# equivalence proof, and waived rows are listed with their reason.
+# equivalence proof, and waived rows are listed with their reason. Killed and
+# proved rows count as passed, waived rows as skipped.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -22,8 +23,6 @@ shift $(($# < 2 ? $# : 2))
 selected=" $* "
 
 mkdir -p "$build"
-export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
-export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 
 # ============================================================================
 # One row
@@ -138,16 +137,19 @@ for pid in "${pids[@]}"; do wait "$pid" || true; done
 # Summary
 # ============================================================================
 
+passed=0
 failed=0
+skipped=0
 while IFS=$'\t' read -r id unit file line class operator test seed old new reason; do
   if [ "$selected" != "  " ] && [[ $selected != *" $id "* ]]; then continue; fi
   status=$(cat "$build/$id.status" 2> /dev/null || echo MISSING)
   case $status in
-    KILLED | EQUIVALENT) ;;
-    WAIVED) echo "waived: $id $reason" ;;
+    KILLED | EQUIVALENT) passed=$((passed + 1)) ;;
+    WAIVED) skipped=$((skipped + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
   printf '%-10s %s %s %s\n' "$status" "$id" "$unit" "$test"
+  test "$status" != WAIVED || echo "           $reason"
 done <<< "$rows"
 
 waived=$(awk -F'\t' '!/^#/ && $7 == "waived"' "$TABLE" | wc -l)
@@ -155,5 +157,5 @@ if [ "$waived" -gt 2 ]; then
   echo "error: $waived rows waived, at most two are allowed" >&2
   failed=$((failed + 1))
 fi
-test $failed -eq 0 || { echo "mutants: $failed rows not killed" >&2; exit 1; }
-echo "mutants: every row killed, proved equivalent or waived"
+echo "mutants: $passed passed, $failed failed, $skipped skipped"
+test $failed -eq 0

@@ -55,8 +55,15 @@ testbench list is `dv/sal_tb.f`.
 | `make lint` | Verilator `-Wall` and slang on the design at full and layout size, and the testbench |
 | `make elab` | Yosys reads the design and fails on a latch, loop, initial value, undriven or multiply driven net |
 | `make test` | Builds the testbench with Verilator and runs every test in `dv/tests/testlist` |
+| `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of `rtl/`, builds the testbench and runs the row's test, and fails unless every row is killed, proved equivalent or waived |
 | `make model` | Runs the two Murphi models in `model/` (outside CI) |
 | `make synth SIZE=full` or `SIZE=layout` | OpenROAD flow synthesis on ASAP7 at 425 MHz |
+
+The mutant table holds deliberate test bugs, one line each, drawn by
+`dv/mutants/draw.sh` with a fixed random source. A unit gets its share of the
+30 mutants by logic lines, and half of the rows sit on control lines. Only
+sal_mbd (four rows) and sal_regs (one row) have been drawn so far. The other
+units are drawn later with the same script, which only adds rows.
 
 Interface, registers and rules are in `doc/interface.rst`. The design review
 table is `doc/design_review.rst`, and the models are described in
@@ -81,13 +88,15 @@ make target and the test that measured it.
 | Layout size, worst setup slack before placement at 425 MHz | +356 ps | 0 or more | `make synth SIZE=layout` |
 | Message model, states and run time | 6,611,500, 132 s | 300 s | `make model` |
 | Pipeline model, states and run time | 2,021,877, 59 s | 300 s | `make model` |
+| Mutants of sal_mbd and sal_regs, killed, proved or waived | 3 killed, 2 waived of 5 | every row | `make mutants` |
+| One mutant, build and test run, on a shared machine under heavy load | 2,700 s build (about 400 s of CPU), 3 to 9 s run | reported | `make mutants` |
 
 Cells per unit at layout size (`make synth SIZE=layout`): line data buffer
 68,633, tracker table 38,859, two memory ports 27,888, ingress 25,793, snoop
 engine 16,804, snoop filter 14,070, barrier and DVM unit 7,747, registers
 1,297. These synthesis figures were taken before the R stream queues grew
-from four to six entries per port (about 380 flops). The full size has not been synthesized, and `make pnr`, `make formal`,
-coverage and mutants are not yet built.
+from four to six entries per port (about 380 flops). The full size has not been synthesized, and `make pnr`, `make formal`
+and coverage are not yet built.
 
 ## Known issues
 
@@ -96,9 +105,12 @@ Each line is a miss or a gap that is known and not yet closed.
 | Item | Reason |
 |---|---|
 | Layout-size netlist of 201,091 cells | Five times the 40,000 cells of a whole-block layout. The line data buffer alone (68,633 cells) is past that size, so even a unit-by-unit layout needs area work first (design review DR10). |
-| No layout, full-size synthesis, proofs, coverage or mutants | `make pnr`, `make formal`, coverage and the mutant table are not yet built. `make synth SIZE=full` has not been run. |
+| No layout, full-size synthesis, proofs or coverage | `make pnr`, `make formal` and coverage are not yet built. `make synth SIZE=full` has not been run. |
+| Mutants of the other units not drawn | Only the five rows of sal_mbd and sal_regs are in the table. The other units' 25 rows are drawn once their rewrites land. |
+| Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
+| Mutant run time | A mutant build took 45 minutes on a shared machine under heavy load. The time of `make mutants` on an idle machine has not been measured. |
 | Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
-| Barriers, DVM messages, broadcast mode switched under traffic | Built but not yet tested at the top level, except DVM Syncs in the drain and concurrent-Sync tests. |
+| Barriers, DVM messages, broadcast mode switched under traffic | Built but tested at the top level only by the random all-opcode traffic, the drain and concurrent-Sync tests and the second-barrier test. |
 | Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
 | Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
 | Memory port queue | Requests enter each memory port in order, so a request waiting for a same-line B or a free ID holds unrelated requests behind it. |
