@@ -1568,11 +1568,17 @@ means the copy is still there, because of requester rule 4.
 ========
 
 Each accepted request gets exactly one response, error or not. A request
-that fails a check below gets SLVERR with no other effect, in its same-ID
-order. On AR it gets one R beat with RLAST set, and on AW it gets one B after
-its W beats have been taken and dropped. Table 29 gives the action for each
-error and the kind it logs. When a request fails more than one check, the
-first listed is logged.
+that fails a check below is refused. It gets SLVERR with no other effect, in
+its same-ID order, and its beats are never interleaved with another response
+on the port. Table 29 gives the action for each error and the kind it logs.
+When a request fails more than one check, the first listed is logged.
+
+A refused read gets ARLEN + 1 R beats (up to 256), each with SLVERR, IsShared
+and PassDirty 0 and undefined data, and RLAST on the last beat only. A
+refused write gets one B with SLVERR, which is sent only after the handshake
+of its last W beat. Its W beats (len + 1, or none for Evict) are taken and
+dropped. They change no line and are never taken as the data of a later
+write.
 
 .. list-table:: Table 29. Errors
    :header-rows: 1
@@ -1616,7 +1622,7 @@ first listed is logged.
      - Logged only
      - ``ERR_POSTED_WRITE`` (11)
    * - Snoop response with Error set
-     - SLVERR to the requester, logged only for a victim
+     - SLVERR to the requester. Only logged for a filter victim.
      - ``ERR_SNOOP_RESPONSE`` (12)
    * - CR with no snoop outstanding
      - Dropped
@@ -1633,11 +1639,26 @@ An error passed on R is carried on at least the last beat, and earlier beats
 may carry it too. The writebacks, non-snooping requests, barriers and DVM
 Complete of a cluster whose enable is clear are served normally.
 
+A snoop response with Error set makes the response of its request SLVERR,
+whether or not the erring response carried data. The request otherwise
+completes as it would without the error. Its filter update is kept, and its
+data comes from another holder or from memory. A data read (ReadOnce,
+ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, and a CleanUnique
+performed as ReadUnique) carries the error on at least its last R beat.
+CleanUnique, MakeUnique, CleanShared, CleanInvalid and MakeInvalid carry it
+on their dataless R beat, and WriteUnique and WriteLineUnique on their B. A
+filter victim has no requester, so its error is only logged.
+
 The error log keeps the first error after it was last cleared. It records the
 kind, the port, the opcode and the address of the request concerned and sets
 the valid bit. Memory errors record the line address of the access and leave
-port and opcode undefined. Snoop response, CR, CD and acknowledge errors
-record the cluster as the port and leave the rest undefined. A further error
+port and opcode undefined. A snoop response error records the line address
+of the request (address bits 5:0 zero), its opcode, and as the port the
+cluster that answered with Error. A filter victim records CleanInvalid (0x09)
+as its opcode. A request whose snoops return Error more than once makes one
+entry, for the first such response, or for the lowest cluster when several
+arrive in one cycle. An Error on a DVM snoop, and CR, CD and acknowledge
+errors, record the cluster as the port and leave the rest undefined. A further error
 while the log is valid sets the overflow bit and is only counted. When
 several errors occur in one cycle, one of them is logged and the overflow bit
 is set. The count

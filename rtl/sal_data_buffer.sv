@@ -43,6 +43,7 @@ module sal_data_buffer
     output logic                                o_mbd_stream_ready,
     input  sal_read_stream_t                    i_mbd_stream,
     input  logic             [NUM_TRACKERS-1:0] i_stream_final,
+    input  logic             [NUM_TRACKERS-1:0] i_stream_error,
 
     output logic           [NUM_PORTS-1:0] o_r_valid,
     input  logic           [NUM_PORTS-1:0] i_r_ready,
@@ -484,6 +485,7 @@ module sal_data_buffer
         .i_bank_write_error     (bank_write_error),
         .i_bank_write_pass_dirty(bank_write_pass_dirty),
         .i_stream_final         (i_stream_final),
+        .i_stream_error         (i_stream_error),
         .o_r_valid              (o_r_valid[port]),
         .i_r_ready              (i_r_ready[port]),
         .o_r                    (o_r[port]),

@@ -33,6 +33,7 @@ module sal_data_r_stream
     input logic [BEATS_PER_LINE-1:0]                    i_bank_write_pass_dirty,
 
     input logic [NUM_TRACKERS-1:0] i_stream_final,
+    input logic [NUM_TRACKERS-1:0] i_stream_error,
 
     output logic           o_r_valid,
     input  logic           i_r_ready,
@@ -90,6 +91,7 @@ module sal_data_r_stream
 
   logic                         active_r;
   logic        [BEAT_WIDTH-1:0] next_beat_r;
+  logic        [           7:0] dataless_count_r;
   logic        [BEAT_WIDTH-1:0] fetch_beat;
   logic                         fetch_last;
   logic                         bypass_hit;
@@ -105,7 +107,8 @@ module sal_data_r_stream
   beat_entry_t                  fetch_entry;
 
   assign fetch_beat = active_r ? next_beat_r : head.first_beat;
-  assign fetch_last = head.dataless || fetch_beat == head.last_beat;
+  assign fetch_last = head.dataless ? dataless_count_r == head.dataless_len :
+                                      fetch_beat == head.last_beat;
   assign o_fetch_tracker = head.tracker;
   assign o_fetch_beat = fetch_beat;
 
@@ -154,6 +157,15 @@ module sal_data_r_stream
     end
   end
 
+  // Error beats of a refused read, up to 256, come from a count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dataless_count_r <= '0;
+    end else if (direct_load && head.dataless) begin
+      dataless_count_r <= fetch_last ? '0 : dataless_count_r + 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Read in flight
   // ==========================================================================
@@ -193,7 +205,9 @@ module sal_data_r_stream
   beat_entry_t push_entry;
   logic        out_load;
   beat_entry_t out_next;
+  beat_entry_t out_gated;
   logic        out_valid_next;
+  logic        out_release;
 
   assign push_valid = direct_load || inflight_valid_r;
   assign push_entry = inflight_valid_r ? returned_entry : fetch_entry;
@@ -225,14 +239,24 @@ module sal_data_r_stream
         hold_valid_r <= 1'b1;
       end
       // The gate opens once and stays open so that RVALID never drops
-      out_open_r <= (out_open_r && !out_load) || !out_next.gated ||
-                    i_stream_final[out_next.tracker[INDEX_WIDTH-1:0]];
+      out_open_r <= (out_open_r && !out_load) || !out_next.gated || out_release;
+    end
+  end
+
+  // A gated last beat takes its tracker's error as the gate opens, because a
+  // snoop error without data can arrive after the beat was fetched
+  assign out_release = i_stream_final[out_next.tracker[INDEX_WIDTH-1:0]];
+
+  always_comb begin
+    out_gated = out_next;
+    if (out_next.gated && out_release && i_stream_error[out_next.tracker[INDEX_WIDTH-1:0]]) begin
+      out_gated.r.resp.resp = RESP_SLVERR;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_load) begin
-      out_r <= out_next;
+    if (out_load || !out_open_r) begin
+      out_r <= out_gated;
     end
     if ((out_load && hold_valid_r) || (!out_load && push_valid)) begin
       hold_r <= push_entry;

@@ -260,6 +260,7 @@ module sal_home_node
   logic                                       mbd_stream_ready;
   sal_read_stream_t                           mbd_stream;
   logic              [NUM_TRACKERS-1:0]       stream_final;
+  logic              [NUM_TRACKERS-1:0]       stream_error;
   logic              [NUM_PORTS-1:0]          read_done_valid;
   sal_read_done_t    [NUM_PORTS-1:0]          read_done;
 
@@ -373,6 +374,7 @@ module sal_home_node
     .i_stream_room         (stream_room),
     .o_stream              (stream),
     .o_stream_final        (stream_final),
+    .o_stream_error        (stream_error),
     .i_read_done_valid     (read_done_valid),
     .i_read_done           (read_done),
     .o_b_valid             (port_b_valid),
@@ -495,6 +497,7 @@ module sal_home_node
     .o_mbd_stream_ready  (mbd_stream_ready),
     .i_mbd_stream        (mbd_stream),
     .i_stream_final      (stream_final),
+    .i_stream_error      (stream_error),
     .o_r_valid           (port_r_valid),
     .i_r_ready           (port_r_ready),
     .o_r                 (port_r),

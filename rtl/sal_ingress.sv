@@ -89,11 +89,6 @@ module sal_ingress
                           OP_WRITE_LINE_UNIQUE, OP_DVM_MESSAGE, OP_DVM_SYNC};
   endfunction
 
-  // Every AW carries len + 1 W beats except Evict and the barriers
-  function automatic logic carries_w_beats(sal_opcode_e opcode);
-    return !(opcode inside {OP_EVICT, OP_BARRIER_MEMORY, OP_BARRIER_SYNC});
-  endfunction
-
   function automatic sal_error_kind_e check_request(
       input sal_opcode_e opcode, input sal_domain_e domain, input logic [BEAT_WIDTH-1:0] first_beat,
       input logic [LEN_WIDTH-1:0] len, input logic [2:0] size, input logic [1:0] burst,
@@ -298,15 +293,14 @@ module sal_ingress
         cluster_enabled
     );
 
-    // A refused request is answered over at most one line of beats
+    // A refused request counts its beats from len and uses no beat index
     always_comb begin
       if (kind == ERR_NONE) begin
         first_beat = head[channel].addr[LINE_OFFSET_WIDTH-1-:BEAT_WIDTH];
         last_beat  = first_beat + head[channel].len[BEAT_WIDTH-1:0];
       end else begin
         first_beat = '0;
-        last_beat  = head[channel].len >= LEN_WIDTH'(BEATS_PER_LINE) ? BEAT_WIDTH'(BEATS_PER_LINE - 1)
-            : head[channel].len[BEAT_WIDTH-1:0];
+        last_beat  = '0;
       end
     end
 
@@ -318,6 +312,7 @@ module sal_ingress
     assign decoded[channel].addr = head[channel].addr;
     assign decoded[channel].first_beat = first_beat;
     assign decoded[channel].last_beat = last_beat;
+    assign decoded[channel].len = head[channel].len;
     assign decoded[channel].error = kind;
 
     assign class_mbd[channel] = kind == ERR_NONE && is_mbd_op(head[channel].opcode);
@@ -534,16 +529,17 @@ module sal_ingress
 
     assign last_beat = beat_count_r[port] == w_job[port].len;
 
-    assign o_w_write_valid[port] = w_head_valid[port] && w_job_valid[port] && !w_job[port].drain;
+    // Beats of a refused write go to its own tracker's line with no strobes.
+    // They change nothing there, and the last one reports the W done that
+    // the tracker waits for before its B.
+    assign o_w_write_valid[port] = w_head_valid[port] && w_job_valid[port];
     assign o_w_write[port].tracker = w_job[port].tracker;
     assign o_w_write[port].beat = w_job[port].first_beat + beat_count_r[port][BEAT_WIDTH-1:0];
     assign o_w_write[port].data = w_head[port].data;
-    assign o_w_write[port].strb = w_head[port].strb;
+    assign o_w_write[port].strb = w_job[port].drain ? '0 : w_head[port].strb;
     assign o_w_write[port].last = last_beat;
 
-    // Beats of a refused write are taken and dropped
-    assign w_pop[port] = w_head_valid[port] && w_job_valid[port] &&
-        (w_job[port].drain || i_w_write_ready[port]);
+    assign w_pop[port] = w_head_valid[port] && w_job_valid[port] && i_w_write_ready[port];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

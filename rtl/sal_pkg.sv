@@ -271,6 +271,7 @@ package sal_pkg;
     logic [ADDR_WIDTH-1:0]   addr;
     logic [BEAT_WIDTH-1:0]   first_beat;
     logic [BEAT_WIDTH-1:0]   last_beat;
+    logic [7:0]              len;
     sal_error_kind_e         error;
   } sal_request_t;
 
@@ -331,6 +332,7 @@ package sal_pkg;
     logic                     dirty_dropped;
     logic                     shared_seen;
     logic                     error_seen;
+    logic [PORT_WIDTH-1:0]    error_cluster;
   } sal_snoop_done_t;
 
   // DVM jobs carry the originating cluster instead of a tracker
@@ -391,12 +393,14 @@ package sal_pkg;
     logic [STRB_WIDTH-1:0] strb;
   } sal_drain_data_t;
 
-  // R stream: one response on one requester port
+  // R stream: one response on one requester port. A dataless response has
+  // dataless_len + 1 beats, which is more than one only for a refused read.
   typedef struct packed {
     logic [TRACKER_WIDTH-1:0] tracker;
     logic [PORT_WIDTH-1:0]    port;
     logic [REQ_ID_WIDTH-1:0]  id;
     logic                     dataless;
+    logic [7:0]               dataless_len;
     logic                     from_tracker;
     logic [BEAT_WIDTH-1:0]    first_beat;
     logic [BEAT_WIDTH-1:0]    last_beat;
@@ -461,6 +465,11 @@ package sal_pkg;
   function automatic logic has_write_data(sal_opcode_e op);
     return op inside {OP_WRITE_NO_SNOOP, OP_WRITE_UNIQUE, OP_WRITE_LINE_UNIQUE, OP_WRITE_BACK,
                       OP_WRITE_CLEAN, OP_WRITE_EVICT};
+  endfunction
+
+  // Every AW carries len + 1 W beats except Evict and the barriers, refused or not
+  function automatic logic carries_w_beats(sal_opcode_e op);
+    return !(op inside {OP_EVICT, OP_BARRIER_MEMORY, OP_BARRIER_SYNC});
   endfunction
 
   function automatic logic is_read_channel_op(sal_opcode_e op);

@@ -287,8 +287,9 @@ module sal_snoop_engine
 
     assign response_valid[cluster] = cr_taken[cluster] && flight_valid;
     assign response_entry[cluster] = flight_head;
-    assign unexpected_cr[cluster]  = cr_taken[cluster] && !flight_valid;
-    assign snoop_error[cluster]    = response_valid[cluster] && i_cr[cluster].resp.error;
+    assign unexpected_cr[cluster] = cr_taken[cluster] && !flight_valid;
+    assign snoop_error[cluster]    = response_valid[cluster] && flight_head.is_dvm &&
+                                     i_cr[cluster].resp.error;
 
     // ------------------------------------------------------------------------
     // Data-carrying responses, matched to CD in CR order
@@ -463,6 +464,7 @@ module sal_snoop_engine
   logic [NUM_TRACKERS-1:0]                   dirty_dropped_r;
   logic [NUM_TRACKERS-1:0]                   shared_r;
   logic [NUM_TRACKERS-1:0]                   error_r;
+  logic [NUM_TRACKERS-1:0][CLUSTER_BITS-1:0] error_cluster_r;
   logic [NUM_TRACKERS-1:0]                   done_ready_r;
   logic [NUM_TRACKERS-1:0]                   done_grant;
   logic [TRACKER_BITS-1:0]                   done_index;
@@ -565,6 +567,24 @@ module sal_snoop_engine
     end
   end
 
+  // The first cluster to answer with Error is kept for the log, the lowest
+  // one when several answer in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_cluster_r <= '0;
+    end else begin
+      for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
+        for (int cluster = NUM_CLUSTERS - 1; cluster >= 0; cluster--) begin
+          if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
+              32'(response_entry[cluster].id) == tracker && i_cr[cluster].resp.error &&
+              !error_r[tracker]) begin
+            error_cluster_r[tracker] <= CLUSTER_BITS'(cluster);
+          end
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Done reports, one per cycle
   // ==========================================================================
@@ -588,6 +608,7 @@ module sal_snoop_engine
   assign o_done.dirty_dropped   = dirty_dropped_r[done_index];
   assign o_done.shared_seen     = shared_r[done_index];
   assign o_done.error_seen      = error_r[done_index];
+  assign o_done.error_cluster   = PORT_WIDTH'(error_cluster_r[done_index]);
 
   // ==========================================================================
   // DVM jobs, completed in creation order
@@ -647,7 +668,9 @@ module sal_snoop_engine
   // ==========================================================================
 
   // Events wait in flags and go out one per cycle. A repeat of the same kind
-  // from the same cluster before its report merges with it.
+  // from the same cluster before its report merges with it. Line snoop errors
+  // are logged by their tracker, which knows the line and opcode, so only
+  // DVM snoop errors are logged here.
   localparam sal_error_kind_e ERROR_KIND[ERROR_KINDS] = '{
       ERR_SNOOP_RESPONSE,
       ERR_UNEXPECTED_CR,

@@ -59,6 +59,7 @@ module sal_tracker_entry
     input logic i_snoop_pass_dirty,
     input logic i_snoop_dirty_dropped,
     input logic i_snoop_error,
+    input logic [PORT_WIDTH-1:0] i_snoop_error_cluster,
     input logic i_snoop_data_pending,
     input logic i_mem_pick,
     input logic i_mem_issue,
@@ -97,8 +98,10 @@ module sal_tracker_entry
     output logic                                   o_final,
     output logic                                   o_ack_wait,
     output logic              [SEQUENCE_WIDTH-1:0] o_ack_sequence,
+    output logic                                   o_stream_error,
     output logic                                   o_error_report,
-    output logic                                   o_error_write
+    output sal_error_kind_e                        o_error_kind,
+    output logic              [    PORT_WIDTH-1:0] o_error_port
 );
 
   localparam logic [TRACKER_WIDTH-1:0] SELF = TRACKER_WIDTH'(INDEX);
@@ -156,6 +159,9 @@ module sal_tracker_entry
   logic                                   w_done_r;
   logic                                   report_r;
   logic                                   report_write_r;
+  logic                                   snoop_error_r;
+  logic                                   snoop_report_r;
+  logic              [    PORT_WIDTH-1:0] error_cluster_r;
 
   logic                                   stream_queued_r;
   logic                                   b_queued_r;
@@ -173,6 +179,7 @@ module sal_tracker_entry
   logic                                   is_read;
   logic                                   snooping;
   logic                                   needs_w;
+  logic                                   drains_w;
   logic                                   id_start_ok;
   logic                                   id_issue_ok;
   logic                                   data_response;
@@ -192,6 +199,7 @@ module sal_tracker_entry
   assign is_read = !info_r.is_write;
   assign snooping = needs_filter_op(opcode) && !failed_r && !victim_r;
   assign needs_w = has_write_data(opcode) && !failed_r && !victim_r;
+  assign drains_w = failed_r && info_r.is_write && carries_w_beats(opcode);
   assign id_start_ok = !id_pred_valid_r || i_started_vector[id_pred_r];
   assign id_issue_ok = !id_pred_valid_r || i_issued_vector[id_pred_r];
   assign data_response = returns_data(opcode, as_unique_r) && !failed_r;
@@ -238,7 +246,7 @@ module sal_tracker_entry
 
   always_comb begin
     free_now = 1'b0;
-    if (valid_r && !i_snoop_data_pending && reads_settled && !report_r &&
+    if (valid_r && !i_snoop_data_pending && reads_settled && !report_r && !snoop_report_r &&
         (!in_queue_r || release_now)) begin
       if (victim_r) begin
         free_now = collated_r && writes_complete;
@@ -299,6 +307,9 @@ module sal_tracker_entry
   logic                                w_done_nxt;
   logic                                report_nxt;
   logic                                report_write_nxt;
+  logic                                snoop_error_nxt;
+  logic                                snoop_report_nxt;
+  logic            [   PORT_WIDTH-1:0] error_cluster_nxt;
   logic                                stream_queued_nxt;
   logic                                b_queued_nxt;
   logic                                response_issued_nxt;
@@ -351,6 +362,9 @@ module sal_tracker_entry
     w_done_nxt          = w_done_r;
     report_nxt          = report_r;
     report_write_nxt    = report_write_r;
+    snoop_error_nxt     = snoop_error_r;
+    snoop_report_nxt    = snoop_report_r;
+    error_cluster_nxt   = error_cluster_r;
     stream_queued_nxt   = stream_queued_r;
     b_queued_nxt        = b_queued_r;
     response_issued_nxt = response_issued_r;
@@ -462,6 +476,11 @@ module sal_tracker_entry
       data_seen_nxt  = seen;
       pass_dirty_nxt = pass_dirty_r || i_snoop_pass_dirty;
       error_nxt      = error_r || i_snoop_error;
+      if (i_snoop_error && !snoop_error_r) begin
+        snoop_error_nxt   = 1'b1;
+        snoop_report_nxt  = 1'b1;
+        error_cluster_nxt = i_snoop_error_cluster;
+      end
       if (!round_two_r && !seen && second_targets_r != '0) begin
         round_two_nxt  = 1'b1;
         snoop_need_nxt = 1'b1;
@@ -513,7 +532,9 @@ module sal_tracker_entry
       report_nxt       = 1'b1;
       report_write_nxt = i_mem_write_done;
     end
-    if (i_error_reported) begin
+    if (i_error_reported && snoop_report_r) begin
+      snoop_report_nxt = 1'b0;
+    end else if (i_error_reported) begin
       report_nxt = 1'b0;
     end
     if (i_mem_write_posted) begin
@@ -592,6 +613,9 @@ module sal_tracker_entry
       w_done_nxt = 1'b0;
       report_nxt = 1'b0;
       report_write_nxt = 1'b0;
+      snoop_error_nxt = 1'b0;
+      snoop_report_nxt = 1'b0;
+      error_cluster_nxt = '0;
       stream_queued_nxt = 1'b0;
       b_queued_nxt = 1'b0;
       response_issued_nxt = 1'b0;
@@ -649,6 +673,9 @@ module sal_tracker_entry
       w_done_r          <= 1'b0;
       report_r          <= 1'b0;
       report_write_r    <= 1'b0;
+      snoop_error_r     <= 1'b0;
+      snoop_report_r    <= 1'b0;
+      error_cluster_r   <= '0;
       stream_queued_r   <= 1'b0;
       b_queued_r        <= 1'b0;
       response_issued_r <= 1'b0;
@@ -695,6 +722,9 @@ module sal_tracker_entry
       w_done_r          <= w_done_nxt;
       report_r          <= report_nxt;
       report_write_r    <= report_write_nxt;
+      snoop_error_r     <= snoop_error_nxt;
+      snoop_report_r    <= snoop_report_nxt;
+      error_cluster_r   <= error_cluster_nxt;
       stream_queued_r   <= stream_queued_nxt;
       b_queued_r        <= b_queued_nxt;
       response_issued_r <= response_issued_nxt;
@@ -746,13 +776,26 @@ module sal_tracker_entry
 
   assign o_b_ready      = valid_r && !victim_r && !is_read && !response_issued_r &&
                           !b_queued_r && id_issue_ok &&
-                          (failed_r || (collated_r && writes_complete && (!needs_w || w_done_r)));
+                          (failed_r ? !drains_w || w_done_r :
+                                      collated_r && writes_complete && (!needs_w || w_done_r));
 
   assign o_ack_wait = valid_r && !victim_r && is_cluster && response_done_r && !ack_r;
   assign o_ack_sequence = ack_sequence_r;
 
-  assign o_error_report = report_r;
-  assign o_error_write = report_write_r;
+  // A snoop error goes out first, because a memory error can only follow it
+  always_comb begin
+    o_error_report = snoop_report_r || report_r;
+    if (snoop_report_r) begin
+      o_error_kind = ERR_SNOOP_RESPONSE;
+      o_error_port = error_cluster_r;
+    end else begin
+      o_error_kind = report_write_r ? ERR_MEM_WRITE : ERR_MEM_READ;
+      o_error_port = info_r.port;
+    end
+  end
+
+  // A snoop error seen after the stream was issued reaches the last R beat
+  assign o_stream_error = error_r;
 
   assign o_final = valid_r && (failed_r || (collated_r && (data_response || writes_complete)));
 
@@ -792,12 +835,13 @@ module sal_tracker_entry
     o_stream.port          = info_r.port;
     o_stream.id            = info_r.id;
     o_stream.dataless      = !data_response;
+    o_stream.dataless_len  = failed_r ? info_r.len : '0;
     o_stream.from_tracker  = 1'b1;
     o_stream.first_beat    = as_unique_r ? '0 : info_r.first_beat;
     o_stream.last_beat     = as_unique_r ? LAST_BEAT : info_r.last_beat;
     o_stream.is_shared     = data_response && grants_shared(opcode) && grant_shared_r;
     o_stream.dirty_allowed = data_response && may_pass_dirty(opcode, as_unique_r);
-    o_stream.resp          = failed_r || (!data_response && error_r) ? RESP_SLVERR : RESP_OKAY;
+    o_stream.resp          = failed_r || error_r ? RESP_SLVERR : RESP_OKAY;
   end
 
   always_comb begin
@@ -864,7 +908,8 @@ module sal_tracker_entry
     o_release |-> !snoop_busy_r && !filter_busy_r && !mem_queued_r)
   else $error("sal_tracker_entry %0d: line released with work in flight", INDEX);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_error_reported |-> report_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_error_reported |-> report_r || snoop_report_r)
   else $error("sal_tracker_entry %0d: error reported twice", INDEX);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

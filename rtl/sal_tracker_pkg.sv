@@ -20,6 +20,7 @@ package sal_tracker_pkg;
     logic [LINE_ADDR_WIDTH-1:0] line;
     logic [BEAT_WIDTH-1:0]      first_beat;
     logic [BEAT_WIDTH-1:0]      last_beat;
+    logic [7:0]                 len;
     logic [MAX_CLUSTERS-1:0]    victim_holders;
   } sal_tracker_info_t;
 

@@ -71,6 +71,7 @@ module sal_tracker_table
     input  logic             [    NUM_PORTS-1:0] i_stream_room,
     output sal_read_stream_t                     o_stream,
     output logic             [ NUM_TRACKERS-1:0] o_stream_final,
+    output logic             [ NUM_TRACKERS-1:0] o_stream_error,
     input  logic             [    NUM_PORTS-1:0] i_read_done_valid,
     input  sal_read_done_t   [    NUM_PORTS-1:0] i_read_done,
 
@@ -117,6 +118,7 @@ module sal_tracker_table
   logic              [NUM_TRACKERS-1:0]                     release_vector;
   logic              [NUM_TRACKERS-1:0]                     free_vector;
   logic              [NUM_TRACKERS-1:0]                     final_vector;
+  logic              [NUM_TRACKERS-1:0]                     stream_error;
   logic              [NUM_TRACKERS-1:0]                     started_vector;
   logic              [NUM_TRACKERS-1:0]                     issued_vector;
   logic              [NUM_TRACKERS-1:0]                     started_now;
@@ -212,6 +214,7 @@ module sal_tracker_table
     admit_info.line           = admit_line;
     admit_info.first_beat     = i_admit.first_beat;
     admit_info.last_beat      = i_admit.last_beat;
+    admit_info.len            = i_admit.len;
     admit_info.victim_holders = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       victim_info[bank].port           = '0;
@@ -221,6 +224,7 @@ module sal_tracker_table
       victim_info[bank].line           = i_victim[bank].line;
       victim_info[bank].first_beat     = '0;
       victim_info[bank].last_beat      = '0;
+      victim_info[bank].len            = '0;
       victim_info[bank].victim_holders = i_victim[bank].holders;
     end
   end
@@ -505,6 +509,7 @@ module sal_tracker_table
   assign o_stream_valid = stream_out_valid_r;
   assign o_stream       = stream_out_r;
   assign o_stream_final = final_vector;
+  assign o_stream_error = stream_error;
 
   // ==========================================================================
   // B responses and acknowledges
@@ -558,15 +563,16 @@ module sal_tracker_table
   // Error reports
   // ==========================================================================
 
-  // Memory read errors and waited-write errors are logged with the line of
-  // the tracker, one per cycle, behind stray acknowledges
-  logic       [ NUM_TRACKERS-1:0] error_report;
-  logic       [ NUM_TRACKERS-1:0] error_write;
-  logic       [ NUM_TRACKERS-1:0] report_lowest;
-  logic       [ NUM_TRACKERS-1:0] report_grant;
-  logic       [TRACKER_WIDTH-1:0] report_index;
-  logic                           report_take;
-  sal_error_t                     memory_error;
+  // Snoop, memory read and waited-write errors are logged with the line and
+  // opcode of the tracker, one per cycle, behind stray acknowledges
+  logic            [ NUM_TRACKERS-1:0]                 error_report;
+  sal_error_kind_e [ NUM_TRACKERS-1:0]                 error_kind;
+  logic            [ NUM_TRACKERS-1:0][PORT_WIDTH-1:0] error_port;
+  logic            [ NUM_TRACKERS-1:0]                 report_lowest;
+  logic            [ NUM_TRACKERS-1:0]                 report_grant;
+  logic            [TRACKER_WIDTH-1:0]                 report_index;
+  logic                                                report_take;
+  sal_error_t                                          tracker_error;
 
   assign report_lowest = error_report & (~error_report + 1'b1);
 
@@ -583,10 +589,10 @@ module sal_tracker_table
   assign report_grant = report_take ? report_lowest : '0;
 
   always_comb begin
-    memory_error.kind   = error_write[report_index[INDEX_WIDTH-1:0]] ? ERR_MEM_WRITE : ERR_MEM_READ;
-    memory_error.port   = info[report_index[INDEX_WIDTH-1:0]].port;
-    memory_error.opcode = info[report_index[INDEX_WIDTH-1:0]].opcode;
-    memory_error.addr   = {info[report_index[INDEX_WIDTH-1:0]].line, LINE_OFFSET_WIDTH'(0)};
+    tracker_error.kind   = error_kind[report_index[INDEX_WIDTH-1:0]];
+    tracker_error.port   = error_port[report_index[INDEX_WIDTH-1:0]];
+    tracker_error.opcode = info[report_index[INDEX_WIDTH-1:0]].opcode;
+    tracker_error.addr   = {info[report_index[INDEX_WIDTH-1:0]].line, LINE_OFFSET_WIDTH'(0)};
   end
 
   always_ff @(posedge i_clk) begin
@@ -601,7 +607,7 @@ module sal_tracker_table
     if (ack_error_valid) begin
       o_error <= ack_error;
     end else if (report_take) begin
-      o_error <= memory_error;
+      o_error <= tracker_error;
     end
   end
 
@@ -820,6 +826,7 @@ module sal_tracker_table
         .i_snoop_pass_dirty      (i_snoop_done.pass_dirty_seen),
         .i_snoop_dirty_dropped   (i_snoop_done.dirty_dropped),
         .i_snoop_error           (i_snoop_done.error_seen),
+        .i_snoop_error_cluster   (i_snoop_done.error_cluster),
         .i_snoop_data_pending    (i_snoop_data_pending[entry]),
         .i_mem_pick              (mem_pick_entry),
         .i_mem_issue             (mem_issue_entry),
@@ -854,8 +861,10 @@ module sal_tracker_table
         .o_final                 (final_vector[entry]),
         .o_ack_wait              (ack_wait[entry]),
         .o_ack_sequence          (ack_order[entry]),
+        .o_stream_error          (stream_error[entry]),
         .o_error_report          (error_report[entry]),
-        .o_error_write           (error_write[entry])
+        .o_error_kind            (error_kind[entry]),
+        .o_error_port            (error_port[entry])
     );
   end
 

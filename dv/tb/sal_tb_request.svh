@@ -99,7 +99,8 @@ class sal_tb_request;
 
   // Beats that carry data on R
   function int read_beats();
-    if (is_dataless_op(opcode) || is_mbd_op(opcode) || rejected) return 1;
+    if (rejected) return beat_count();
+    if (is_dataless_op(opcode) || is_mbd_op(opcode)) return 1;
     return beat_count();
   endfunction
 
