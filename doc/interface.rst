@@ -745,7 +745,8 @@ outputs of the block. The requester protocol adds these rules:
    size or length.
 2. A read response returns the beats from the first to the last in increasing
    order, with RLAST on the last. A dataless response is one beat with RLAST
-   set, and its data is undefined. The beats of two responses are never
+   set, and its data is undefined. A refused read gets ARLEN + 1 dataless
+   beats instead (section 8). The beats of two responses are never
    interleaved on one port.
 3. A write carries the W beats given in Table 9, with strobes marking the
    bytes written. Evict and barriers carry no W beats, and an AW with an
