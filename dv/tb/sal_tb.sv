@@ -275,7 +275,8 @@ module sal_tb;
     join_none
     begin
       bit found;
-      sal_review_test_pkg::run_review_test(test_name, env, found);
+      sal_error_test_pkg::run_error_test(test_name, env, found);
+      if (!found) sal_review_test_pkg::run_review_test(test_name, env, found);
       if (!found) sal_model_test_pkg::run_model_test(test_name, env, found);
       if (!found) sal_test_pkg::run_test(test_name, env);
     end

@@ -78,6 +78,22 @@ class sal_tb_cluster extends sal_tb_requester;
   int               stream_keep                           = 32;
   line_t            stream_held           [           $];
 
+  // Streams in which one line per period is read unique, stored, written
+  // back and then read by the next cluster
+  int               stream_writeback_period;
+  int unsigned      stream_position;
+  line_t            stream_dirty          [           $];
+  line_t            stream_handoff        [           $];
+  sal_tb_cluster    stream_reader;
+
+  // Error injection: Error on the next snoop to a line, and unmatched CR, CD and RACK
+  bit               snoop_error_lines     [      line_t];
+  int               stray_cr;
+  int               stray_cd;
+  int               stray_rack;
+  bit               stray_cr_driven;
+  bit               stray_cd_driven;
+
   function new(sal_tb_env env, int port, bit [63:0] seed);
     super.new(env, port, seed);
     op_weight[OP_READ_SHARED] = 4;
@@ -98,7 +114,7 @@ class sal_tb_cluster extends sal_tb_requester;
 
   virtual function bit busy();
     return outstanding() != 0 || rack_queue.size() != 0 || wack_queue.size() != 0 ||
-           snoops.size() != 0 || cd_queue.size() != 0;
+           snoops.size() != 0 || cd_queue.size() != 0 || stray_cr != 0 || stray_cd != 0;
   endfunction
 
   // ==========================================================================
@@ -201,6 +217,7 @@ class sal_tb_cluster extends sal_tb_requester;
   endfunction
 
   virtual function void on_issue(sal_tb_request request);
+    if (request.rejected) return;
     if (request.opcode inside {OP_READ_ONCE, OP_READ_NO_SNOOP})
       request.window = env.ref_model.open_window(request.line);
     if (request.opcode inside {OP_WRITE_UNIQUE, OP_WRITE_LINE_UNIQUE, OP_WRITE_NO_SNOOP})
@@ -326,13 +343,36 @@ class sal_tb_cluster extends sal_tb_requester;
   // ==========================================================================
 
   function void stream_traffic();
-    bit room = outstanding() < stream_outstanding;
+    bit          room = outstanding() < stream_outstanding;
+    sal_opcode_e opcode = OP_READ_SHARED;
+
     if (room && stream_evict && stream_held.size() > stream_keep && line_free(stream_held[0])) begin
       line_t line = stream_held.pop_front();
       submit(make_request(is_dirty_state(state_of(line)) ? OP_WRITE_BACK : OP_EVICT, line));
     end
+
+    // Written-back lines and lines handed over by the previous cluster
+    if (stream_dirty.size() != 0 && line_free(stream_dirty[0]) &&
+        outstanding() < stream_outstanding) begin
+      line_t line = stream_dirty.pop_front();
+      if (is_unique_state(state_of(line))) begin
+        store(line, rng.line_data(), '1);
+        submit(make_request(OP_WRITE_BACK, line));
+        if (stream_reader != null) stream_reader.stream_handoff.push_back(line);
+      end
+    end
+    if (stream_handoff.size() != 0 && line_free(stream_handoff[0]) &&
+        state_of(stream_handoff[0]) == STATE_I && outstanding() < stream_outstanding)
+      submit(make_request(OP_READ_SHARED, stream_handoff.pop_front()));
+
     if (outstanding() < stream_outstanding) begin
-      sal_tb_request request = make_request(OP_READ_SHARED, stream_next++);
+      sal_tb_request request;
+      if (stream_writeback_period > 0 &&
+          stream_position++ % stream_writeback_period == stream_writeback_period - 1) begin
+        opcode = OP_READ_UNIQUE;
+        stream_dirty.push_back(stream_next);
+      end
+      request = make_request(opcode, stream_next++);
       if (id_count == 1) request.id = '0;
       submit(request);
     end
@@ -510,6 +550,10 @@ class sal_tb_cluster extends sal_tb_requester;
     snoop.resp.pass_dirty    = pass;
     snoop.resp.data_transfer = data;
     snoop.answered           = 1'b1;
+    if (snoop_error_lines.exists(snoop.line)) begin
+      snoop.resp.error = 1'b1;
+      snoop_error_lines.delete(snoop.line);
+    end
     snoops_answered++;
 
     if (pass) env.ref_model.allow_stale(snoop.line, record.data);
@@ -556,12 +600,16 @@ class sal_tb_cluster extends sal_tb_requester;
     super.sample();
     if (port_if.ac_valid_q && ac_valid_since < 0) ac_valid_since = current_edge;
     if (port_if.ac_valid_q && port_if.ac_ready_q) accept_snoop(port_if.ac_q);
-    if (port_if.cr_valid_q && port_if.cr_ready_q) begin
+    if (port_if.cr_valid_q && port_if.cr_ready_q && stray_cr_driven) begin
+      stray_cr--;
+    end else if (port_if.cr_valid_q && port_if.cr_ready_q) begin
       snoops[0].cr_taken = 1'b1;
       snoops[0].cr_edge  = current_edge;
       void'(snoops.pop_front());
     end
-    if (port_if.cd_valid_q && port_if.cd_ready_q) begin
+    if (port_if.cd_valid_q && port_if.cd_ready_q && stray_cd_driven) begin
+      stray_cd--;
+    end else if (port_if.cd_valid_q && port_if.cd_ready_q) begin
       sal_tb_snoop snoop = cd_queue[0];
       if (snoop.cd_beats_taken == 0) snoop.first_cd_edge = current_edge;
       snoop.cd_beats_taken++;
@@ -590,6 +638,8 @@ class sal_tb_cluster extends sal_tb_requester;
         port_if.cr.resp  = snoops[0].resp;
       end
     end
+    stray_cr_driven = snoops.size() == 0 && stray_cr > 0;
+    if (stray_cr_driven) port_if.cr_valid = 1'b1;
 
     // CD in CR order, wrapping from the beat AC named, never ahead of its CR
     port_if.cd_valid = 1'b0;
@@ -603,6 +653,11 @@ class sal_tb_cluster extends sal_tb_requester;
       cd.data          = beat_of(snoop.data, beat);
       cd.last          = snoop.cd_beats_taken == BEATS_PER_LINE - 1;
     end
+    stray_cd_driven = cd_queue.size() == 0 && stray_cd > 0;
+    if (stray_cd_driven) begin
+      port_if.cd_valid = 1'b1;
+      cd.last          = 1'b1;
+    end
     port_if.cd   = cd;
 
     // One RACK and one WACK pulse per cycle, in handshake order
@@ -610,6 +665,9 @@ class sal_tb_cluster extends sal_tb_requester;
     if (rack_queue.size() != 0 && rack_queue[0].ack_due_edge <= current_edge) begin
       port_if.rack = 1'b1;
       acknowledge(rack_queue.pop_front());
+    end else if (rack_queue.size() == 0 && reads.size() == 0 && stray_rack > 0) begin
+      port_if.rack = 1'b1;
+      stray_rack--;
     end
     port_if.wack = 1'b0;
     if (wack_queue.size() != 0 && wack_queue[0].ack_due_edge <= current_edge) begin

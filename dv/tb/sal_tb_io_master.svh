@@ -85,6 +85,7 @@ class sal_tb_io_master extends sal_tb_requester;
   endfunction
 
   virtual function void on_issue(sal_tb_request request);
+    if (request.rejected) return;
     if (request.opcode inside {OP_READ_ONCE, OP_READ_NO_SNOOP})
       request.window = env.ref_model.open_window(request.line);
     if (request.opcode inside {OP_WRITE_UNIQUE, OP_WRITE_LINE_UNIQUE, OP_WRITE_NO_SNOOP})

@@ -72,6 +72,14 @@ class sal_tb_request;
   logic               [2:0] size                = SIZE_16B;
   bit                       w_early;
 
+  // Error cases: address length, W timing and the last R beat
+  int                       length              = -1;
+  int                       w_delay;
+  bit                       aw_after_w;
+  longint                   submit_edge         = -1;
+  longint                   w_done_edge         = -1;
+  sal_resp_e                last_beat_resp;
+
   function new(int port, sal_opcode_e opcode, line_t line, int first_beat = 0,
                int last_beat = BEATS_PER_LINE - 1);
     this.serial       = next_serial++;
@@ -97,15 +105,29 @@ class sal_tb_request;
     return last_beat - first_beat + 1;
   endfunction
 
+  // Beats named by AxLEN, which a refused request may set past the line
+  function int address_beats();
+    if (length > 0) return length;
+    return beat_count();
+  endfunction
+
   // Beats that carry data on R
   function int read_beats();
-    if (rejected) return beat_count();
+    if (rejected) return address_beats();
     if (is_dataless_op(opcode) || is_mbd_op(opcode)) return 1;
     return beat_count();
   endfunction
 
+  // An AW opcode that is unknown on the write channel still carries len + 1 beats
+  function int write_beats();
+    if (!is_write || opcode inside {OP_EVICT, OP_BARRIER_MEMORY, OP_BARRIER_SYNC}) return 0;
+    if (opcode == OP_WRITE_LINE_UNIQUE) return BEATS_PER_LINE;
+    if (has_write_data(opcode) || !is_write_channel_op(opcode)) return address_beats();
+    return 0;
+  endfunction
+
   function bit has_w_data();
-    return has_write_data(opcode);
+    return write_beats() != 0;
   endfunction
 
   function string describe();

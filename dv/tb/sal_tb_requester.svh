@@ -67,6 +67,7 @@ class sal_tb_requester;
   // ==========================================================================
 
   virtual function void submit(sal_tb_request request);
+    request.submit_edge = current_edge;
     if (request.is_write) begin
       aw_queue.push_back(request);
       request.w_early = rng.chance(w_early_percent);
@@ -145,8 +146,9 @@ class sal_tb_requester;
   function void w_beat_taken();
     sal_tb_request request = w_queue[0];
     w_beat++;
-    if (w_beat == request.beat_count()) begin
-      request.w_sent = 1'b1;
+    if (w_beat == request.write_beats()) begin
+      request.w_sent      = 1'b1;
+      request.w_done_edge = current_edge;
       void'(w_queue.pop_front());
       w_beat = 0;
     end
@@ -182,6 +184,9 @@ class sal_tb_requester;
     if (!(r.resp.resp inside {RESP_OKAY, RESP_SLVERR}))
       tb_fail($sformatf("%s: %s on R", name, r.resp.resp.name()));
     if (r.resp.resp != RESP_OKAY) request.read_resp.resp = r.resp.resp;
+    if (request.rejected && r.resp.resp != RESP_SLVERR)
+      tb_fail($sformatf("%s: R beat %0d of refused %s without SLVERR", name,
+                        request.beats_received + 1, request.describe()));
 
     beat = request.first_beat + request.beats_received;
     if (beat < BEATS_PER_LINE) request.read_data[beat*DATA_WIDTH+:DATA_WIDTH] = r.data;
@@ -193,6 +198,7 @@ class sal_tb_requester;
       current_read = request;
       return;
     end
+    request.last_beat_resp = r.resp.resp;
 
     current_read = null;
     foreach (reads[index])
@@ -261,7 +267,7 @@ class sal_tb_requester;
     chan        = '0;
     chan.id     = request.id;
     chan.addr   = addr_of(request.line, request.first_beat);
-    chan.len    = 8'(request.beat_count() - 1);
+    chan.len    = 8'(request.address_beats() - 1);
     chan.size   = request.size;
     chan.burst  = request.burst;
     chan.opcode = request.opcode;
@@ -274,6 +280,7 @@ class sal_tb_requester;
     sal_w_t                w;
     bit                    ar_presented;
     bit                    aw_presented;
+    bit                    aw_held_back;
     bit                    w_held;
     bit                    w_open;
 
@@ -290,7 +297,10 @@ class sal_tb_requester;
     port_if.aw_valid = 1'b0;
     port_if.aw       = '0;
     aw_presented     = aw_queue.size() != 0 && aw_queue[0].addr_valid_edge >= 0;
-    if (aw_queue.size() != 0 && (aw_presented || rng.chance(aw_valid_percent))) begin
+    aw_held_back     = aw_queue.size() != 0 && !aw_presented && aw_queue[0].aw_after_w &&
+                       !aw_queue[0].w_sent && current_edge < aw_queue[0].submit_edge + 64;
+    if (aw_queue.size() != 0 && !aw_held_back && (aw_presented || rng.chance(aw_valid_percent)))
+    begin
       if (aw_queue[0].addr_valid_edge < 0) aw_queue[0].addr_valid_edge = current_edge + 1;
       port_if.aw_valid = 1'b1;
       port_if.aw       = address_of(aw_queue[0]);
@@ -300,14 +310,17 @@ class sal_tb_requester;
     port_if.w_valid = 1'b0;
     w = '0;
     w_held = port_if.w_valid_q && !port_if.w_ready_q;
-    w_open = w_queue.size() != 0 && (w_queue[0].addr_valid_edge >= 0 || w_queue[0].w_early);
+    w_open = w_queue.size() != 0 && (w_queue[0].addr_valid_edge >= 0 || w_queue[0].w_early ||
+                                     w_queue[0].aw_after_w);
+    if (w_open && w_queue[0].w_delay > 0)
+      w_open = w_queue[0].issued && current_edge >= w_queue[0].issue_edge + longint'(w_queue[0].w_delay);
     if (w_open && (w_held || rng.chance(w_valid_percent))) begin
       sal_tb_request request = w_queue[0];
-      int            beat = request.first_beat + w_beat;
+      int            beat = (request.first_beat + w_beat) % BEATS_PER_LINE;
       port_if.w_valid = 1'b1;
       w.data          = beat_of(request.write_data, beat);
       w.strb          = request.write_strobe[beat*STRB_WIDTH+:STRB_WIDTH];
-      w.last          = w_beat == request.beat_count() - 1;
+      w.last          = w_beat == request.write_beats() - 1;
     end
     port_if.w       = w;
 
