@@ -68,7 +68,7 @@ Table 1 lists the faults found in the first review.
      - High
      - CR, CD, acknowledges and DVM Complete from a draining or disabled
        cluster are always accepted (section 10.3).
-     - dvm_sync_drain (make test).
+     - dvm_sync_drain and dvm_sync_target_drain (make test).
    * - DR6
      - The enable of C0 is cleared while its WriteBack of A is still in its
        input buffer. Drained reads 1, C1 reads a stale A from memory, and the
@@ -77,7 +77,7 @@ Table 1 lists the faults found in the first review.
      - The drain has two phases. The cluster stays a snoop target until its
        input buffers and trackers are empty, and leaves the domain only then
        (section 10.3).
-     - drain_writeback (make test).
+     - drain_writeback and drain_reenable_stale (make test).
    * - DR7
      - A ReadNoSnoop that makes no filter op has issued its AR. A victim for
        its line is placed ahead of it as if it had not started, and two
@@ -135,8 +135,8 @@ Table 1 lists the faults found in the first review.
        they are measured in filter mode. Broadcast figures are reported
        beside them (section 11).
      - latency and bandwidth (make test) report the broadcast figures
-       beside the filter-mode ones. The hammer test in broadcast mode is not
-       yet covered.
+       beside the filter-mode ones, and hammer_broadcast (make test) reports
+       the slowest request in broadcast mode beside hammer.
 
 The reviewers also worked through these cases and found them sound: the
 writeback race against invalidating and non-invalidating snoops, a single

@@ -21,6 +21,7 @@ class sal_tb_snoop;
   longint             cr_edge         = -1;
   longint             first_cd_edge   = -1;
   int                 cd_beats_taken;
+  sal_tb_request      reply;
 
   function new();
     serial = next_serial++;
@@ -536,7 +537,8 @@ class sal_tb_cluster extends sal_tb_requester;
     if (snoop.op == SNP_DVM_COMPLETE) dvm_complete_expected--;
     if (snoop.op == SNP_DVM_SYNC) begin
       sal_tb_request request = new(port, OP_DVM_COMPLETE, '0, 0, 0);
-      request.id = 8'(rng.below(id_count));
+      request.id  = 8'(rng.below(id_count));
+      snoop.reply = request;
       submit(request);
     end
   endfunction

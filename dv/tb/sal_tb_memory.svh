@@ -26,6 +26,7 @@ class sal_tb_mem_write;
   sal_resp_e                     resp;
   longint                        accept_edge;
   longint                        due_edge;
+  longint                        b_edge          = -1;
 endclass
 
 class sal_tb_memory;
@@ -69,6 +70,7 @@ class sal_tb_memory;
 
   // Observations for the tests
   sal_tb_mem_read  read_log            [            $];
+  sal_tb_mem_write write_log           [            $];
   int unsigned     reads_accepted;
   int unsigned     writes_accepted;
   int unsigned     read_beats;
@@ -208,6 +210,7 @@ class sal_tb_memory;
     write_id_busy[port][int'(aw.id)] = 1'b1;
     write_lines[port][write.line] = 1;
     writes[port].push_back(write);
+    write_log.push_back(write);
     writes_accepted++;
   endfunction
 
@@ -250,6 +253,7 @@ class sal_tb_memory;
   function void write_response_taken(int port);
     sal_tb_mem_write write = responses[port][0];
     void'(responses[port].pop_front());
+    write.b_edge = current_edge;
     write_lines[port].delete(write.line);
     write_id_busy[port].delete(int'(write.id));
   endfunction

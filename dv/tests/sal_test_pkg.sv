@@ -557,7 +557,7 @@ package sal_test_pkg;
   // Hammer: seven ports on eight lines, completion time against 2,000 cycles
   // ==========================================================================
 
-  task automatic test_hammer(sal_tb_env env);
+  task automatic test_hammer(sal_tb_env env, bit broadcast = 1'b0);
     line_t lines[$];
     line_t no_snoop_lines[$];
     longint worst = 0;
@@ -589,6 +589,7 @@ package sal_test_pkg;
       env.io[index].distinct_ids    = 1'b1;
     end
     start(env);
+    if (broadcast) env.apb.write(REG_MODE, 32'h1);
     env.set_traffic(1'b1);
     while (env.completed() < 6000) env.wait_edges(100);
     env.set_traffic(1'b0);
@@ -599,9 +600,15 @@ package sal_test_pkg;
         worst         = env.port[index].max_completion;
         worst_request = env.port[index].max_completion_request;
       end
-    $display("HAMMER max_completion=%0d target=2000 (make test)", worst);
     tb_note($sformatf("slowest request: %s", worst_request));
-    if (worst > 2000) tb_fail($sformatf("a request took %0d cycles, above 2000", worst));
+
+    // The broadcast figure is reported beside the filter-mode target
+    if (broadcast) begin
+      $display("HAMMER broadcast_max_completion=%0d (make test)", worst);
+    end else begin
+      $display("HAMMER max_completion=%0d target=2000 (make test)", worst);
+      if (worst > 2000) tb_fail($sformatf("a request took %0d cycles, above 2000", worst));
+    end
     env.finish();
   endtask
 
