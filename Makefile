@@ -27,7 +27,7 @@ FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: lint elab test formal model synth clean run-tests
+.PHONY: lint elab test formal mutants model synth clean run-tests
 
 # ============================================================================
 # Lint
@@ -129,6 +129,15 @@ formal:
 	    > $(FORMAL_DIR)/sby.log 2>&1 || rc=$$?; \
 	  awk -v dir=$(FORMAL_DIR) -v sby_rc=$$rc -v total=$$((SECONDS - start)) \
 	    -f formal/report.awk formal/sal_home_node.sby
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+# Each row of dv/mutants/table.tsv is built and run on its own, JOBS rows at once
+mutants:
+	@$(call require,verilator)
+	dv/mutants/run.sh $(BUILD) $(JOBS)
 
 # ============================================================================
 # Model checking
