@@ -1326,9 +1326,14 @@ channels, may come in any order.
 ----------------
 
 A memory port holds a read or a write of a line while an earlier write to that
-line has not received its B. Together with rule R1, a read of a line always
-returns the data of all writes to that line issued before it, including
-posted writes of dirty data.
+line has not received its B. Requests of one line leave the port in the order
+in which the port took them, so a held request also holds every later request
+of its line. Requests of different lines are not ordered. A request may pass
+an older one of another line that waits for a B or for a free ID, and among
+the requests free to leave, the oldest goes first on AR and on AW. Each port
+holds up to four waiting requests. Together with rule R1, a read of a line
+always returns the data of all writes to that line issued before it,
+including posted writes of dirty data.
 
 5.5 Acknowledge hold
 --------------------
@@ -1371,6 +1376,8 @@ resource.
        written data.
    * - Two writes to one line at the memory port
      - Issued in order, the second after the B of the first
+   * - Requests of different lines at the memory port
+     - Free. One that waits for a B or a free ID does not hold the other.
    * - Barrier and earlier requests of the port
      - Each half is answered after all earlier requests have sent their
        responses. A synchronization barrier also waits for the B of all
@@ -1635,8 +1642,10 @@ Complete of a cluster whose enable is clear are served normally.
 
 The error log keeps the first error after it was last cleared. It records the
 kind, the port, the opcode and the address of the request concerned and sets
-the valid bit. Memory errors record the line address of the access and leave
-port and opcode undefined. Snoop response, CR, CD and acknowledge errors
+the valid bit. Memory read and write errors record the line address of the
+access and leave port and opcode undefined. A posted-write error records the
+line address of the write, with the offset bits zero, and the number of the
+memory port (0 or 1) in the port field. Its opcode is undefined. Snoop response, CR, CD and acknowledge errors
 record the cluster as the port and leave the rest undefined. A further error
 while the log is valid sets the overflow bit and is only counted. When
 several errors occur in one cycle, one of them is logged and the overflow bit
@@ -1811,7 +1820,7 @@ Table 31 gives the register fields.
      - 10:8
      - port
      - 0
-     - Port number (section 2)
+     - Port number (section 2), or the memory port for ``ERR_POSTED_WRITE``
    * - ERROR_INFO
      - 20:16
      - opcode

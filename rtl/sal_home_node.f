@@ -14,6 +14,7 @@ rtl/sal_snoop_filter.sv
 rtl/sal_snoop_engine.sv
 rtl/sal_data_r_stream.sv
 rtl/sal_data_buffer.sv
+rtl/sal_mem_queue.sv
 rtl/sal_mem_port.sv
 rtl/sal_mbd_dvm.sv
 rtl/sal_mbd.sv

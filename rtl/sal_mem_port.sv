@@ -57,7 +57,7 @@ module sal_mem_port
 
   localparam int READ_ID_WIDTH = MEM_READ_IDS > 1 ? $clog2(MEM_READ_IDS) : 1;
   localparam int WRITE_ID_WIDTH = MEM_WRITE_IDS > 1 ? $clog2(MEM_WRITE_IDS) : 1;
-  localparam int REQUEST_DEPTH = 4;
+  localparam int REQUEST_SLOTS = 4;
   localparam int WRITE_JOBS = 4;
   localparam int W_DEPTH = 4;
   localparam int W_COUNT_WIDTH = $clog2(W_DEPTH + 1);
@@ -70,26 +70,29 @@ module sal_mem_port
     logic                     full;
   } write_job_t;
 
-  // Lowest set bit of a free list
-  function automatic logic [READ_ID_WIDTH-1:0] first_read_id(input logic [MEM_READ_IDS-1:0] free);
+  // Lowest free ID as a one-hot vector and its index
+  function automatic logic [MEM_READ_IDS-1:0] lowest_read(input logic [MEM_READ_IDS-1:0] free);
+    return free & (~free + 1'b1);
+  endfunction
+
+  function automatic logic [MEM_WRITE_IDS-1:0] lowest_write(input logic [MEM_WRITE_IDS-1:0] free);
+    return free & (~free + 1'b1);
+  endfunction
+
+  function automatic logic [READ_ID_WIDTH-1:0] read_index(input logic [MEM_READ_IDS-1:0] onehot);
     logic [READ_ID_WIDTH-1:0] index;
     index = '0;
-    for (int id = MEM_READ_IDS - 1; id >= 0; id--) begin
-      if (free[id]) begin
-        index = READ_ID_WIDTH'(id);
-      end
+    for (int id = 0; id < MEM_READ_IDS; id++) begin
+      index |= onehot[id] ? READ_ID_WIDTH'(id) : '0;
     end
     return index;
   endfunction
 
-  function automatic logic [WRITE_ID_WIDTH-1:0] first_write_id(
-      input logic [MEM_WRITE_IDS-1:0] free);
+  function automatic logic [WRITE_ID_WIDTH-1:0] write_index(input logic [MEM_WRITE_IDS-1:0] onehot);
     logic [WRITE_ID_WIDTH-1:0] index;
     index = '0;
-    for (int id = MEM_WRITE_IDS - 1; id >= 0; id--) begin
-      if (free[id]) begin
-        index = WRITE_ID_WIDTH'(id);
-      end
+    for (int id = 0; id < MEM_WRITE_IDS; id++) begin
+      index |= onehot[id] ? WRITE_ID_WIDTH'(id) : '0;
     end
     return index;
   endfunction
@@ -101,63 +104,50 @@ module sal_mem_port
   // Request queue
   // ==========================================================================
 
-  logic             queue_valid;
-  sal_mem_request_t queue_head;
-  logic             queue_push;
-  logic             queue_pop;
-  logic             candidate_valid;
-  sal_mem_request_t candidate;
-  logic             issue;
-  logic             issue_read;
-  logic             issue_write;
+  logic                                                      write_room;
+  logic                                                      read_room;
+  logic                                                      issue_read;
+  logic                                                      issue_write;
+  // Line bit 0 is the port's own, and a read needs only its tracker and line
+  /* verilator lint_off UNUSEDSIGNAL */
+  sal_mem_request_t                                          read_request;
+  sal_mem_request_t                                          write_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [MEM_WRITE_IDS-1:0]                      write_live_r;
+  logic             [MEM_WRITE_IDS-1:0]                      write_retire;
+  logic             [MEM_WRITE_IDS-1:0]                      write_grant;
+  logic             [MEM_WRITE_IDS-1:0][LINE_ADDR_WIDTH-1:1] write_line_r;
+  logic             [MEM_WRITE_IDS-1:0]                      write_posted_r;
+  logic             [MEM_WRITE_IDS-1:0][  TRACKER_WIDTH-1:0] write_tracker_r;
 
-  // A request goes straight to the address register only when nothing waits
-  // ahead of it, so requests to one line leave in arrival order.
-  assign candidate_valid = queue_valid || i_request_valid;
-  assign candidate       = queue_valid ? queue_head : i_request;
-  assign queue_pop       = queue_valid && issue;
-  assign queue_push      = i_request_valid && (queue_valid || !issue);
-
-  sal_fifo #(
-      .T    (sal_mem_request_t),
-      .DEPTH(REQUEST_DEPTH)
-  ) u_request_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(queue_push),
-      .o_ready(o_request_ready),
-      .i_data (i_request),
-      .o_valid(queue_valid),
-      .i_ready(queue_pop),
-      .o_data (queue_head),
-      .o_count()
+  sal_mem_queue #(
+      .MEM_WRITE_IDS(MEM_WRITE_IDS),
+      .SLOTS        (REQUEST_SLOTS),
+      .PORT_INDEX   (PORT_INDEX)
+  ) u_queue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_request_valid(i_request_valid),
+      .o_request_ready(o_request_ready),
+      .i_request      (i_request),
+      .i_write_live   (write_live_r),
+      .i_write_line   (write_line_r),
+      .i_write_retire (write_retire),
+      .i_write_grant  (write_grant),
+      .i_read_room    (read_room),
+      .i_write_room   (write_room),
+      .o_issue_read   (issue_read),
+      .o_read         (read_request),
+      .o_issue_write  (issue_write),
+      .o_write        (write_request)
   );
 
   // ==========================================================================
-  // Write line table
-  // ==========================================================================
-
-  logic [MEM_WRITE_IDS-1:0]                      write_live_r;
-  logic [MEM_WRITE_IDS-1:0]                      write_posted_r;
-  logic [MEM_WRITE_IDS-1:0][LINE_ADDR_WIDTH-1:0] write_line_r;
-  logic [MEM_WRITE_IDS-1:0][     BEAT_WIDTH-1:0] write_first_beat_r;
-  logic [MEM_WRITE_IDS-1:0][  TRACKER_WIDTH-1:0] write_tracker_r;
-  logic                                          line_hit;
-
-  always_comb begin
-    line_hit = 1'b0;
-    for (int id = 0; id < MEM_WRITE_IDS; id++) begin
-      line_hit |= write_live_r[id] && write_line_r[id] == candidate.line;
-    end
-  end
-
-  assign o_posted_pending = write_live_r & write_posted_r;
-
-  // ==========================================================================
-  // Issue
+  // ID allocation
   // ==========================================================================
 
   logic [  MEM_READ_IDS-1:0] read_live_r;
+  logic [  MEM_READ_IDS-1:0] read_grant;
   logic [ READ_ID_WIDTH-1:0] read_id;
   logic [WRITE_ID_WIDTH-1:0] write_id;
   logic                      ar_free;
@@ -165,16 +155,16 @@ module sal_mem_port
   logic                      job_room;
   logic                      order_room;
 
-  assign read_id = first_read_id(~read_live_r);
-  assign write_id = first_write_id(~write_live_r);
-  assign ar_free = !o_ar_valid || i_ar_ready;
-  assign aw_free = !o_aw_valid || i_aw_ready;
+  assign read_grant       = lowest_read(~read_live_r);
+  assign write_grant      = lowest_write(~write_live_r);
+  assign read_id          = read_index(read_grant);
+  assign write_id         = write_index(write_grant);
+  assign ar_free          = !o_ar_valid || i_ar_ready;
+  assign aw_free          = !o_aw_valid || i_aw_ready;
+  assign read_room        = ar_free && read_grant != '0;
+  assign write_room       = aw_free && write_grant != '0 && job_room && order_room;
 
-  assign issue_read  = candidate_valid && !candidate.is_write && !line_hit && ar_free &&
-                       !(&read_live_r);
-  assign issue_write = candidate_valid && candidate.is_write && !line_hit && aw_free &&
-                       !(&write_live_r) && job_room && order_room;
-  assign issue = issue_read || issue_write;
+  assign o_posted_pending = write_live_r & write_posted_r;
 
   // ==========================================================================
   // AR and AW registers
@@ -201,16 +191,19 @@ module sal_mem_port
   always_ff @(posedge i_clk) begin
     if (issue_read) begin
       o_ar.id    <= MEM_ID_WIDTH'(read_id);
-      o_ar.addr  <= {candidate.line, LINE_OFFSET_WIDTH'(0)};
+      o_ar.addr  <= {read_request.line[LINE_ADDR_WIDTH-1:1], 1'(PORT_INDEX),
+                     LINE_OFFSET_WIDTH'(0)};
       o_ar.len   <= 8'(BEATS_PER_LINE - 1);
       o_ar.size  <= SIZE_16B;
       o_ar.burst <= BURST_INCR;
     end
     if (issue_write) begin
-      o_aw.id    <= MEM_ID_WIDTH'(write_id);
-      o_aw.addr  <= {candidate.line, candidate.first_beat, 4'b0};
-      o_aw.len   <= 8'(candidate.last_beat - candidate.first_beat);
-      o_aw.size  <= SIZE_16B;
+      o_aw.id <= MEM_ID_WIDTH'(write_id);
+      o_aw.addr <= {
+        write_request.line[LINE_ADDR_WIDTH-1:1], 1'(PORT_INDEX), write_request.first_beat, 4'b0
+      };
+      o_aw.len <= 8'(write_request.last_beat - write_request.first_beat);
+      o_aw.size <= SIZE_16B;
       o_aw.burst <= BURST_INCR;
     end
   end
@@ -227,6 +220,7 @@ module sal_mem_port
   logic       [READ_ID_WIDTH-1:0]                    r_id;
   logic                                              r_error;
   logic                                              fill_taken;
+  logic       [ MEM_READ_IDS-1:0]                    read_retire;
 
   sal_skid_buffer #(
       .T(sal_mem_r_t)
@@ -252,6 +246,12 @@ module sal_mem_port
   assign o_fill.error   = r_error;
   assign o_fill.last    = r_head.last;
 
+  always_comb begin
+    for (int id = 0; id < MEM_READ_IDS; id++) begin
+      read_retire[id] = fill_taken && r_head.last && r_id == READ_ID_WIDTH'(id);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_live_r       <= '0;
@@ -263,19 +263,16 @@ module sal_mem_port
       if (fill_taken) begin
         read_beat_r[r_id]  <= r_head.last ? '0 : read_beat_r[r_id] + 1'b1;
         read_error_r[r_id] <= !r_head.last && (read_error_r[r_id] || r_error);
-        if (r_head.last) begin
-          read_live_r[r_id] <= 1'b0;
-        end
       end
-      if (issue_read) begin
-        read_live_r[read_id] <= 1'b1;
-      end
+      read_live_r <= (read_live_r & ~read_retire) | (issue_read ? read_grant : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue_read) begin
-      read_tracker_r[read_id] <= candidate.tracker;
+    for (int id = 0; id < MEM_READ_IDS; id++) begin
+      if (issue_read && read_grant[id]) begin
+        read_tracker_r[id] <= read_request.tracker;
+      end
     end
     if (fill_taken && r_head.last) begin
       o_read_done.tracker <= read_tracker_r[r_id];
@@ -299,10 +296,10 @@ module sal_mem_port
   logic       [W_COUNT_WIDTH-1:0] w_count;
   logic                           w_room;
 
-  assign job_entry.tracker    = candidate.tracker;
-  assign job_entry.first_beat = candidate.first_beat;
-  assign job_entry.last_beat  = candidate.last_beat;
-  assign job_entry.full       = candidate.full;
+  assign job_entry.tracker    = write_request.tracker;
+  assign job_entry.first_beat = write_request.first_beat;
+  assign job_entry.last_beat  = write_request.last_beat;
+  assign job_entry.full       = write_request.full;
 
   sal_fifo #(
       .T    (write_job_t),
@@ -459,10 +456,17 @@ module sal_mem_port
     end
   end
 
+
   assign o_b_ready = active_r;
   assign b_taken   = i_b_valid && active_r;
   assign b_id      = i_b.id[WRITE_ID_WIDTH-1:0];
   assign b_error   = i_b.resp != RESP_OKAY && i_b.resp != RESP_EXOKAY;
+
+  always_comb begin
+    for (int id = 0; id < MEM_WRITE_IDS; id++) begin
+      write_retire[id] = b_taken && b_id == WRITE_ID_WIDTH'(id);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -470,23 +474,19 @@ module sal_mem_port
       o_write_done_valid <= 1'b0;
       o_error_valid      <= 1'b0;
     end else begin
+      write_live_r       <= (write_live_r & ~write_retire) | (issue_write ? write_grant : '0);
       o_write_done_valid <= b_taken && !write_posted_r[b_id];
       o_error_valid      <= b_taken && write_posted_r[b_id] && b_error;
-      if (b_taken) begin
-        write_live_r[b_id] <= 1'b0;
-      end
-      if (issue_write) begin
-        write_live_r[write_id] <= 1'b1;
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue_write) begin
-      write_posted_r[write_id]     <= candidate.posted;
-      write_line_r[write_id]       <= candidate.line;
-      write_first_beat_r[write_id] <= candidate.first_beat;
-      write_tracker_r[write_id]    <= candidate.tracker;
+    for (int id = 0; id < MEM_WRITE_IDS; id++) begin
+      if (issue_write && write_grant[id]) begin
+        write_posted_r[id]  <= write_request.posted;
+        write_line_r[id]    <= write_request.line[LINE_ADDR_WIDTH-1:1];
+        write_tracker_r[id] <= write_request.tracker;
+      end
     end
     if (b_taken) begin
       o_write_done.tracker <= write_tracker_r[b_id];
@@ -494,13 +494,14 @@ module sal_mem_port
     end
   end
 
-  // The home writes posted data on its own behalf, so port and opcode are zero
+  // Posted data is written on the home's own behalf, so no requester port or
+  // opcode applies. The memory port number goes in the port field instead.
   always_ff @(posedge i_clk) begin
     if (b_taken) begin
       o_error.kind   <= ERR_POSTED_WRITE;
-      o_error.port   <= '0;
+      o_error.port   <= PORT_WIDTH'(PORT_INDEX);
       o_error.opcode <= sal_opcode_e'('0);
-      o_error.addr   <= {write_line_r[b_id], write_first_beat_r[b_id], 4'b0};
+      o_error.addr   <= {write_line_r[b_id], 1'(PORT_INDEX), LINE_OFFSET_WIDTH'(0)};
     end
   end
 
@@ -511,10 +512,6 @@ module sal_mem_port
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_request_valid |-> i_request.line[0] == 1'(PORT_INDEX))
-  else $error("sal_mem_port %0d: request for the other interleave", PORT_INDEX);
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_request_valid && !o_request_ready |=> i_request_valid && $stable(
       i_request
@@ -578,8 +575,7 @@ module sal_mem_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_taken |-> order_valid)
   else $error("sal_mem_port %0d: W beat with no write in order", PORT_INDEX);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_drain_data_valid |-> 32'(w_count) < W_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_data_valid |-> 32'(w_count) < W_DEPTH)
   else $error("sal_mem_port %0d: W FIFO overflow", PORT_INDEX);
 
   // Same-line order: a live write never shares its line with another live write
