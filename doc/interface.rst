@@ -1334,9 +1334,14 @@ channels, may come in any order.
 ----------------
 
 A memory port holds a read or a write of a line while an earlier write to that
-line has not received its B. Together with rule R1, a read of a line always
-returns the data of all writes to that line issued before it, including
-posted writes of dirty data.
+line has not received its B. Requests of one line leave the port in the order
+in which the port took them, so a held request also holds every later request
+of its line. Requests of different lines are not ordered. A request may pass
+an older one of another line that waits for a B or for a free ID, and among
+the requests free to leave, the oldest goes first on AR and on AW. Each port
+holds up to four waiting requests. Together with rule R1, a read of a line
+always returns the data of all writes to that line issued before it,
+including posted writes of dirty data.
 
 5.5 Acknowledge hold
 --------------------
@@ -1379,6 +1384,8 @@ resource.
        written data.
    * - Two writes to one line at the memory port
      - Issued in order, the second after the B of the first
+   * - Requests of different lines at the memory port
+     - Free. One that waits for a B or a free ID does not hold the other.
    * - Barrier and earlier requests of the port
      - Each half is answered after all earlier requests have sent their
        responses. A synchronization barrier also waits for the B of all
@@ -1659,14 +1666,17 @@ filter victim has no requester, so its error is only logged.
 
 The error log keeps the first error after it was last cleared. It records the
 kind, the port, the opcode and the address of the request concerned and sets
-the valid bit. Memory errors record the line address of the access and leave
-port and opcode undefined. A snoop response error records the line address
-of the request (address bits 5:0 zero), its opcode, and as the port the
-cluster that answered with Error. A filter victim records CleanInvalid (0x09)
-as its opcode. A request whose snoops return Error more than once makes one
-entry, for the first such response, or for the lowest cluster when several
-arrive in one cycle. An Error on a DVM snoop, and CR, CD and acknowledge
-errors, record the cluster as the port and leave the rest undefined. A further error
+the valid bit. Memory read and write errors record the line address of the
+access and leave port and opcode undefined. A posted-write error records the
+line address of the write, with the offset bits zero, and the number of the
+memory port (0 or 1) in the port field. Its opcode is undefined. A snoop
+response error records the line address of the request (address bits 5:0
+zero), its opcode, and as the port the cluster that answered with Error. A
+filter victim records CleanInvalid (0x09) as its opcode. A request whose
+snoops return Error more than once makes one entry, for the first such
+response, or for the lowest cluster when several arrive in one cycle. An Error
+on a DVM snoop, and CR, CD and acknowledge errors, record the cluster as the
+port and leave the rest undefined. A further error
 while the log is valid sets the overflow bit and is only counted. When
 several errors occur in one cycle, one of them is logged and the overflow bit
 is set. The count
@@ -1840,7 +1850,7 @@ Table 31 gives the register fields.
      - 10:8
      - port
      - 0
-     - Port number (section 2)
+     - Port number (section 2), or the memory port for ``ERR_POSTED_WRITE``
    * - ERROR_INFO
      - 20:16
      - opcode
