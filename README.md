@@ -99,7 +99,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | No layout, full-size synthesis, proofs, coverage or mutants | `make pnr`, `make formal`, coverage and the mutant table are not yet built. `make synth SIZE=full` has not been run. |
 | Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
 | Barriers, DVM messages, broadcast mode switched under traffic | Built but not yet tested at the top level, except DVM Syncs in the drain and concurrent-Sync tests. |
-| Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
-| Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
+| Error log fields | Posted-write errors are logged without address, opcode and port. |
 | Memory port queue | Requests enter each memory port in order, so a request waiting for a same-line B or a free ID holds unrelated requests behind it. |
 | Testbench build time | The Verilator build takes about five minutes on eight cores. |
