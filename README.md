@@ -110,8 +110,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
 | Mutant run time | A mutant build took 45 minutes on a shared machine under heavy load. The time of `make mutants` on an idle machine has not been measured. |
 | Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
-| Barriers, DVM messages, broadcast mode switched under traffic | Built but tested at the top level only by the random all-opcode traffic, the drain and concurrent-Sync tests and the second-barrier test. |
-| Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
-| Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
+| Barriers, DVM messages, broadcast mode switched under traffic | Built but not yet tested at the top level, except DVM Syncs in the drain and concurrent-Sync tests. |
+| Error log fields | Posted-write errors are logged without address, opcode and port. |
 | Memory port queue | Requests enter each memory port in order, so a request waiting for a same-line B or a free ID holds unrelated requests behind it. |
 | Testbench build time | The Verilator build takes about five minutes on eight cores. |
