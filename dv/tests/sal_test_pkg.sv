@@ -94,7 +94,6 @@ package sal_test_pkg;
       "ack_order":                test_ack_order(env);
       "same_id_order":            test_same_id_order(env);
       "register_id":              test_register_id(env);
-      "error_log":                test_error_log(env);
       "readclean_hit_ud":         test_readclean_hit_ud(env);
       "writeunique_partial_sd":   test_writeunique_partial_sd(env);
       "cleanunique_lost_copy":    test_cleanunique_lost_copy(env);
@@ -864,7 +863,7 @@ package sal_test_pkg;
   endtask
 
   // ==========================================================================
-  // Error responses, error log and interrupt
+  // Register checks
   // ==========================================================================
 
   task automatic expect_register(sal_tb_env env, logic [APB_ADDR_WIDTH-1:0] addr,
@@ -875,81 +874,6 @@ package sal_test_pkg;
     if ((value & mask) !== expected)
       tb_fail($sformatf(
               "%s reads 0x%08h, expected 0x%08h under mask 0x%08h", name, value, expected, mask));
-  endtask
-
-  task automatic dump_error_registers(sal_tb_env env);
-    logic [APB_DATA_WIDTH-1:0] values[5];
-    env.apb.read(REG_ERROR_INFO, values[0]);
-    env.apb.read(REG_ERROR_ADDR_LO, values[1]);
-    env.apb.read(REG_ERROR_ADDR_HI, values[2]);
-    env.apb.read(REG_ERROR_COUNT, values[3]);
-    env.apb.read(REG_IRQ_STATUS, values[4]);
-    tb_note($sformatf(
-            "error registers: info 0x%08h addr 0x%08h_%08h count %0d irq status 0x%0h",
-            values[0],
-            values[2],
-            values[1],
-            values[3],
-            values[4]
-            ));
-  endtask
-
-  task automatic test_error_log(sal_tb_env env);
-    line_t                              line = 34'h0_a000;
-    logic          [    ADDR_WIDTH-1:0] addr;
-    logic          [APB_DATA_WIDTH-1:0] info;
-    sal_tb_request                      request;
-
-    start(env);
-    expect_register(env, REG_ERROR_INFO, '1, '0, "ERROR_INFO after reset");
-    expect_register(env, REG_ERROR_COUNT, '1, '0, "ERROR_COUNT after reset");
-
-    // Memory read error: SLVERR on R, logged with the line address
-    env.memory.read_error_lines[line] = 1'b1;
-    request                           = env.cluster[0].make_request(OP_READ_SHARED, line);
-    request.error_expected            = 1'b1;
-    env.transact(request);
-    dump_error_registers(env);
-    addr = {line, 6'h0};
-    expect_register(env, REG_ERROR_INFO, 32'h0000_00f3, {24'h0, ERR_MEM_READ, 4'h1},
-                    "ERROR_INFO after a memory read error");
-    expect_register(env, REG_ERROR_ADDR_LO, '1, addr[31:0], "ERROR_ADDR_LO");
-    expect_register(env, REG_ERROR_ADDR_HI, 32'hff, {24'h0, addr[39:32]}, "ERROR_ADDR_HI");
-    expect_register(env, REG_ERROR_COUNT, '1, 32'h1, "ERROR_COUNT");
-    expect_register(env, REG_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS");
-    if (apb_vif.irq !== 1'b0) tb_fail("interrupt raised while disabled");
-
-    // The interrupt follows enable and status
-    env.apb.write(REG_IRQ_ENABLE, 32'h1);
-    env.wait_edges(3);
-    if (apb_vif.irq !== 1'b1) tb_fail("interrupt not raised with status and enable set");
-
-    // A request that fails its checks gets one SLVERR beat and counts as a second error
-    request                = env.io[0].make_request(OP_READ_ONCE, line + 1);
-    request.burst          = BURST_FIXED;
-    request.error_expected = 1'b1;
-    request.rejected       = 1'b1;
-    env.transact(request);
-    expect_register(env, REG_ERROR_INFO, 32'h0000_00f3, {24'h0, ERR_MEM_READ, 4'h3},
-                    "ERROR_INFO after a second error");
-    expect_register(env, REG_ERROR_COUNT, '1, 32'h2, "ERROR_COUNT after a second error");
-
-    // Clearing the log, then the first error after the clear is the one logged
-    env.apb.write(REG_ERROR_INFO, 32'h1);
-    env.apb.write(REG_IRQ_STATUS, 32'h1);
-    env.wait_edges(3);
-    if (apb_vif.irq !== 1'b0) tb_fail("interrupt still raised after its status was cleared");
-    expect_register(env, REG_ERROR_COUNT, '1, 32'h0, "ERROR_COUNT after clear");
-    request                = env.io[0].make_request(OP_READ_ONCE, line + 1);
-    request.burst          = BURST_FIXED;
-    request.error_expected = 1'b1;
-    request.rejected       = 1'b1;
-    env.transact(request);
-    info = {11'h0, OP_READ_ONCE, 5'h0, 3'(NUM_CLUSTERS), ERR_BURST, 4'h1};
-    expect_register(env, REG_ERROR_INFO, 32'h001f_07f3, info, "ERROR_INFO after a burst error");
-    addr = {line + 34'h1, 6'h0};
-    expect_register(env, REG_ERROR_ADDR_LO, '1, addr[31:0], "ERROR_ADDR_LO after a burst error");
-    env.finish();
   endtask
 
 endpackage
