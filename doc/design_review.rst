@@ -223,8 +223,9 @@ faults found. Each fix is a decided rule of the interface specification.
        cluster request behind them waits about 50 service times, past
        2,000 cycles.
      - High
-     - Rule R6: an I/O port holds at most ``IO_LINE_LIMIT`` trackers per
-       line, and the bound is recomputed with it (sections 6.1 to 6.3). The
-       worst-case bound for an I/O request held by R6 remains above 2,000
-       cycles (section 6.3), so the fault stays open.
+     - Rule R6: an I/O port has at most ``IO_LINE_LIMIT`` requests in one
+       line queue. Requests to one line are admitted in handshake order, so
+       a request held by R6 keeps its place, and rule R7 keeps each port to
+       one request at the ingress. The bound then holds for every request
+       (sections 5.2 and 6.1 to 6.3).
      - io_line_limit and hammer (make test).

@@ -96,10 +96,10 @@ in the three configurations built from the same design.
      - 6
      - 6
    * - ``IO_LINE_LIMIT``
-     - Trackers per I/O port and line (rule R6)
-     - 2
-     - 2
-     - 2
+     - Requests per I/O port in one line queue (rule R6)
+     - 1
+     - 1
+     - 1
 
 Table 2 lists the fixed constants of ``sal_pkg`` that shape the ports. The
 package also sets the upper bounds of the parameters (4 clusters, 8 requester
@@ -1308,11 +1308,14 @@ gives.
 5.2 Admission order
 -------------------
 
-Requests are admitted in the order of their handshakes at the requester ports,
-across all ports and both channels. The order of requests handshaken in the
-same cycle is free. Two exceptions apply. An I/O request held by rule R6 is
-admitted after younger requests of other ports. A writeback may be admitted
-ahead of an older request that waits for a tracker, within rule R4.
+Requests to one line are admitted in the order of their handshakes at the
+requester ports, across all ports and both channels. A request waits at the
+ingress while an older request to its line is still there, so a request held
+by rule R6 keeps its place. The order of requests to one line handshaken in
+the same cycle is free. Requests to different lines are admitted oldest first
+among those that can go. A request waiting for a tracker, or held by rule R6,
+lets younger requests to other lines pass, and a writeback may pass an older
+request that waits for a tracker, within rule R4.
 
 5.3 Same-ID order
 -----------------
@@ -1424,61 +1427,106 @@ Writebacks may take trackers down to the victim-only reserve and other
 requests only down to ``NUM_RESERVED``, so without this rule a steady
 writeback stream would keep all other requests out.
 
-**Rule R6.** An I/O port may hold at most ``IO_LINE_LIMIT`` trackers per
-line. A request over the limit waits in its port's input buffer, blocking that
-channel of the port, until a tracker of that port frees. Without it, I/O
-requests could fill all normal trackers on one hot line.
+**Rule R6.** An I/O port may have at most ``IO_LINE_LIMIT`` requests in the
+queue of one line. A request counts from its admission until it releases the
+line (Table 18), so an I/O write stops counting once its memory write has been
+taken. A request over the limit waits at the ingress until the port's earlier
+request on the line releases it, and it keeps its place in the line order
+(section 5.2). Without the limit, I/O requests could fill all normal trackers
+on one hot line.
+
+**Rule R7.** Each requester port holds at most one address request at the
+ingress. AR and AW READY of a port stay low from a handshake until that
+request has been admitted or passed to the barrier and DVM unit, and while
+AR and AW are both valid the two channels are served in turn. AW READY is
+also low while four accepted writes of the port still wait for W beats, so an
+accepted write never waits for room to route its W data. Without this rule,
+requests accepted behind a request held by rule R6 would add its wait to
+their own.
 
 6.2 Bound
 ---------
 
-A request waits for a tracker, then for the requests ahead of it on its line,
-and is then served. At most ``Q`` requests hold trackers on one line, where
+The predecessors of a request are the requests to its line that were
+handshaken no later than it and had not released the line at its handshake.
+By section 5.2 the line queue serves all of them before the request, and no
+later request can pass it. Each other cluster has at most one predecessor
+(requester rule 2). Each other I/O port has at most ``IO_LINE_LIMIT`` in the
+line queue (rule R6) and one at the ingress (rule R7), and the request's own
+I/O port has at most ``IO_LINE_LIMIT`` in the line queue. A request therefore
+has at most
 
-``Q = NUM_CLUSTERS + NUM_IO_PORTS x IO_LINE_LIMIT``
+``N = NUM_CLUSTERS + NUM_IO_PORTS x (IO_LINE_LIMIT + 1) - 1``
 
-by requester rule 2 and rule R6. A request admitted at once therefore waits
-for at most ``Q - 1`` requests ahead of it. An I/O request held by rule R6
-first waits for the older of its port's requests on the line, which is at
-most ``Q - 1`` requests deep, and is then admitted behind at most ``Q - 1``
-others, because requests of other ports may join the line while it is held.
+predecessors, whichever port issued it.
 
-The time from a request handshake to the handshake of its response (the last
-R beat or the B) is bounded by
+Two times enter the bound. ``S`` is the longest time from a request becoming
+head of its line to the later of its line release and its response handshake
+(the last R beat or the B). ``t_A`` is the longest time a request waits at the
+ingress once nothing on its line holds it back, counted from its handshake or
+from the cycle in which its last hold ended. A request is held back on its
+line only by an older request to the line still at the ingress (section 5.2)
+and by rule R6.
 
-``T = t_I + Q x S`` for a request admitted at once, and
+Let ``p_1`` to ``p_N`` be the predecessors of a request handshaken at cycle
+``h``, in line order, let the request be ``p_(N+1)``, and let ``H_k`` be the
+cycle in which ``p_k`` becomes head.
 
-``T = t_I + (2Q - 1) x S`` for an I/O request held by rule R6,
+1. ``p_1`` has no unreleased request ahead of it, so nothing on the line holds
+   it back after ``h``. It is head at ``h`` or is admitted as head by
+   ``h + t_A``, so ``H_1 <= h + t_A``.
+2. For ``k > 1``, the requests that can hold ``p_k`` back are ``p_1`` to
+   ``p_(k-1)``. The older requests at the ingress are admitted by the time
+   ``p_(k-1)`` is, which is no later than ``H_(k-1)``. The request of its own
+   port that rule R6 waits for releases the line no later than ``p_(k-1)``,
+   which is no later than ``H_(k-1) + S``. ``p_k`` is therefore admitted by
+   ``max(h, H_(k-1) + S) + t_A`` and becomes head by then, or when
+   ``p_(k-1)`` releases the line if that is later.
+3. Hence ``H_k <= max(h + t_A, H_(k-1) + S + t_A)``, and by induction
+   ``H_(N+1) <= h + t_A + N x (S + t_A)``.
+4. The request then responds within ``S`` of ``H_(N+1)``.
 
-where ``t_I`` is the wait for admission and ``S`` is the longest time one
-request holds its line. With ``K`` lines in use, ``L_S`` the snoop answer
-latency, ``L_M`` the memory latency, ``O`` the outstanding requests of one
-port and ``L_A`` the acknowledge delay,
+The time from a request handshake to the handshake of its response is
+therefore bounded by
+
+``T = (N + 1) x (S + t_A)``
+
+for every request, held by rule R6 or not. With ``K`` lines in use, ``L_S``
+the snoop answer latency, ``L_M`` the memory latency, ``O`` the outstanding
+requests of one port and ``L_A`` the acknowledge delay,
 
 ``S = t_L + max(2 x t_S, L_M) + t_M + 4 x O + L_A``
 
 where ``t_L = 3 + 2 x (K - 1)`` is the filter op with the bank queue,
 ``t_S = (K - 1) + 2 + L_S`` is one snoop round with the AC queue,
-``t_M = (K - 1) + 6 + L_M`` is one memory access with the port queue, and
+``t_M = (K_M - 1) + 6 + L_M`` is one memory access with the port queue, where
+``K_M`` counts the lines with memory traffic, non-snooping ones included, and
 ``4 x O`` is the R beats of the port's responses. The term
 ``max(2 x t_S, L_M)`` covers two snoop rounds under the one-holder rule, or
 the wait for the B of an earlier write of the line, which overlaps the snoops.
-Victims on the line add one ``S`` each, and a same-ID predecessor adds its
-remaining time.
+
+``t_A`` is two cycles from a handshake or a released hold to the admission
+register, one cycle for each older request of the other ports that is admitted
+first (at most ``NUM_PORTS - 1`` by rule R7), and two cycles to become head,
+so ``t_A = NUM_PORTS + 3`` when trackers are free. A wait for a tracker adds
+to ``t_A``. Victims on the line add one ``S`` each, and a same-ID predecessor
+adds its remaining time.
 
 6.3 Hammer test
 ---------------
 
 The hammer test has all seven ports issue random requests of the transaction
-set, other than barriers and DVM, to eight lines in filter mode. Memory
-returns the last R beat within 32 cycles of AR and the B within 32 cycles of
-the last W beat. Clusters return the CR and all CD beats within 32 cycles of
-AC and acknowledge within 4 cycles. R, B and AC are always ready. Each I/O
-port keeps at most 8 requests outstanding, and the outstanding requests of a
-port all have distinct IDs. At most 4 x 8 + 3 x 8 = 56 requests are then
-outstanding, which is ``NUM_TRACKERS - NUM_RESERVED``, so no request waits for
-a tracker and ``t_I`` is only the admission queue of at most 28 older
-requests plus the pipeline.
+set, other than barriers and DVM, to eight lines in filter mode. The I/O ports
+also issue ReadNoSnoop and WriteNoSnoop to two further lines. Memory returns
+the last R beat within 32 cycles of AR and the B within 32 cycles of the last
+W beat. Clusters return the CR and all CD beats within 32 cycles of AC and
+acknowledge within 4 cycles. R, B and AC are always ready, and W beats are
+offered from the cycle of their AW. Each I/O port keeps at most 8 requests
+outstanding, and the outstanding requests of a port all have distinct IDs.
+At most 4 x 8 + 3 x 8 = 56 requests are then outstanding, which is
+``NUM_TRACKERS - NUM_RESERVED``, so no request waits for a tracker. No request
+has a same-ID predecessor, and the eight lines fall in different filter sets,
+so no filter victim is made on them.
 
 Table 27 gives the terms of the bound for the hammer test.
 
@@ -1489,12 +1537,12 @@ Table 27 gives the terms of the bound for the hammer test.
    * - Term
      - Value (cycles)
      - Basis
-   * - ``Q``
+   * - ``N``
+     - 9
+     - 4 clusters + 3 I/O ports x (1 + 1) - 1
+   * - ``t_A``
      - 10
-     - 4 clusters + 3 I/O ports x 2
-   * - ``t_I``
-     - 30
-     - 28 older requests + 2 pipeline cycles
+     - 7 ports + 3 pipeline cycles
    * - ``t_L``
      - 17
      - ``K = 8``
@@ -1505,8 +1553,8 @@ Table 27 gives the terms of the bound for the hammer test.
      - 82
      - Two snoop rounds
    * - ``t_M``
-     - 45
-     - ``L_M = 32``
+     - 47
+     - ``K_M = 10``, ``L_M = 32``
    * - ``4 x O``
      - 32
      - ``O = 8``
@@ -1514,7 +1562,7 @@ Table 27 gives the terms of the bound for the hammer test.
      - 4
      -
    * - ``S``
-     - 180
+     - 182
      -
 
 Table 28 compares the bound with the 2,000-cycle requirement.
@@ -1527,19 +1575,13 @@ Table 28 compares the bound with the 2,000-cycle requirement.
      - Formula
      - Bound (cycles)
      - Requirement (cycles)
-   * - Admitted at once
-     - ``t_I + Q x S``
-     - 1,830
-     - 2,000
-   * - I/O request held by rule R6
-     - ``t_I + (2Q - 1) x S``
-     - 3,450
+   * - Every request
+     - ``(N + 1) x (S + t_A)``
+     - 1,920
      - 2,000
 
-The bound meets the requirement for all requests that are not held by rule
-R6. For a held I/O request it does not, because each term is taken at its
-worst for each request ahead. The hammer test measures the maximum over all
-requests and checks it against 2,000 cycles.
+The hammer test measures the maximum over all requests and checks it against
+2,000 cycles.
 
 7 Race rules
 ============
