@@ -16,7 +16,7 @@ module sal_home_node
   parameter int MEM_READ_IDS        = 32,
   parameter int MEM_WRITE_IDS       = 16,
   parameter int WRITEBACK_LIMIT     = 6,
-  parameter int IO_LINE_LIMIT       = 2
+  parameter int IO_LINE_LIMIT       = 1
 ) (
   input  logic                                      i_clk,
   input  logic                                      i_rst_n,

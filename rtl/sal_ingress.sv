@@ -146,6 +146,7 @@ module sal_ingress
   logic           [NUM_CHANNELS-1:0]                            head_valid;
   sal_addr_chan_t [NUM_CHANNELS-1:0]                            head;
   logic           [NUM_CHANNELS-1:0]                            push;
+  logic           [NUM_CHANNELS-1:0]                            channel_open;
   logic           [NUM_CHANNELS-1:0]                            pop;
 
   logic           [   NUM_PORTS-1:0]                            w_head_valid;
@@ -164,8 +165,8 @@ module sal_ingress
     assign channel_in_valid[2*port+1] = i_aw_valid[port] && i_enable;
     assign channel_in[2*port]         = i_ar[port];
     assign channel_in[2*port+1]       = i_aw[port];
-    assign o_ar_ready[port]           = channel_in_ready[2*port] && i_enable;
-    assign o_aw_ready[port]           = channel_in_ready[2*port+1] && i_enable;
+    assign o_ar_ready[port]           = channel_in_ready[2*port] && channel_open[2*port];
+    assign o_aw_ready[port]           = channel_in_ready[2*port+1] && channel_open[2*port+1];
     assign o_w_ready[port]            = w_skid_ready[port] && i_enable;
 
     sal_skid_buffer #(
@@ -173,7 +174,7 @@ module sal_ingress
     ) u_ar_skid (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(channel_in_valid[2*port]),
+        .i_valid(channel_in_valid[2*port] && channel_open[2*port]),
         .o_ready(channel_in_ready[2*port]),
         .i_data (channel_in[2*port]),
         .o_valid(head_valid[2*port]),
@@ -186,7 +187,7 @@ module sal_ingress
     ) u_aw_skid (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(channel_in_valid[2*port+1]),
+        .i_valid(channel_in_valid[2*port+1] && channel_open[2*port+1]),
         .o_ready(channel_in_ready[2*port+1]),
         .i_data (channel_in[2*port+1]),
         .o_valid(head_valid[2*port+1]),
@@ -224,7 +225,41 @@ module sal_ingress
     );
   end
 
-  assign push = channel_in_valid & channel_in_ready;
+  assign push = channel_in_valid & channel_in_ready & channel_open;
+
+  // ==========================================================================
+  // One address request per port (rule R7)
+  // ==========================================================================
+
+  // A port takes a new AR or AW only once its last one has left the buffer,
+  // and AW also needs room for its W job so that it never waits for one
+  // later. The two channels take turns when both are valid.
+  logic [NUM_PORTS-1:0] aw_turn_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_turn_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (push[2*port]) begin
+          aw_turn_r[port] <= 1'b1;
+        end else if (push[2*port+1]) begin
+          aw_turn_r[port] <= 1'b0;
+        end else if (channel_in_valid[2*port] != channel_in_valid[2*port+1]) begin
+          aw_turn_r[port] <= channel_in_valid[2*port+1];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      channel_open[2*port] = i_enable && !head_valid[2*port] && !head_valid[2*port+1] &&
+          !aw_turn_r[port];
+      channel_open[2*port+1] = i_enable && !head_valid[2*port] && !head_valid[2*port+1] &&
+          aw_turn_r[port] && w_job_room[port];
+    end
+  end
 
   // ==========================================================================
   // Decode and eligibility per channel
@@ -247,6 +282,7 @@ module sal_ingress
   logic             [ NUM_CHANNELS-1:0] eligible;
   logic             [ NUM_CHANNELS-1:0] waiting;
   logic             [    NUM_PORTS-1:0] port_in_admit;
+  logic             [    NUM_PORTS-1:0] line_blocked;
 
   logic                                 presented_writeback;
   logic                                 ordinary_fits;
@@ -332,7 +368,7 @@ module sal_ingress
 
     assign in_admit = admit_valid_r && admit_channel_r == CHANNEL_WIDTH'(channel);
     assign base_ok = head_valid[channel] && !line_full_mask_r[channel] && !in_admit &&
-        (!IS_WRITE || w_job_room[PORT]);
+        (!IS_WRITE || w_job_room[PORT]) && (class_mbd[channel] || !line_blocked[PORT]);
 
     always_comb begin
       if (class_mbd[channel]) begin
@@ -354,15 +390,16 @@ module sal_ingress
   // Age order
   // ==========================================================================
 
-  logic [NUM_CHANNELS-1:0] push_entry_r;
-  logic [NUM_CHANNELS-1:0] pop_entry_r;
-  logic [   NUM_SLOTS-1:0] slot_allocate;
-  logic [   NUM_SLOTS-1:0] slot_request;
-  logic [   NUM_SLOTS-1:0] slot_oldest;
-  logic [NUM_CHANNELS-1:0] candidate;
-  logic [NUM_CHANNELS-1:0] winner;
-  logic                    winner_valid;
-  logic                    winner_to_mbd;
+  logic [NUM_CHANNELS-1:0]                push_entry_r;
+  logic [NUM_CHANNELS-1:0]                pop_entry_r;
+  logic [   NUM_SLOTS-1:0]                slot_allocate;
+  logic [   NUM_SLOTS-1:0]                slot_request;
+  logic [   NUM_SLOTS-1:0]                slot_oldest;
+  logic [   NUM_SLOTS-1:0][NUM_SLOTS-1:0] slot_older;
+  logic [NUM_CHANNELS-1:0]                candidate;
+  logic [NUM_CHANNELS-1:0]                winner;
+  logic                                   winner_valid;
+  logic                                   winner_to_mbd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -389,18 +426,80 @@ module sal_ingress
   end
 
   sal_age_matrix #(
-      .N(NUM_SLOTS)
+      .N       (NUM_SLOTS),
+      .REQUESTS(1)
   ) u_age (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_allocate(slot_allocate),
       .i_request (slot_request),
-      .o_oldest  (slot_oldest)
+      .o_oldest  (slot_oldest),
+      .o_older   (slot_older)
   );
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       winner[channel] = slot_oldest[2*channel] || slot_oldest[2*channel+1];
+    end
+  end
+
+  // ==========================================================================
+  // Line order
+  // ==========================================================================
+
+  // A line request waits while an older request to the same line is still in
+  // a buffer, so a request held by R6 keeps its place. Each port holds at
+  // most one request, so the lines are compared per port.
+  logic [NUM_CHANNELS-1:0][   NUM_CHANNELS-1:0] head_older;
+  logic [   NUM_PORTS-1:0]                      pending_valid;
+  logic [   NUM_PORTS-1:0][LINE_ADDR_WIDTH-1:0] pending_line;
+  logic [   NUM_PORTS-1:0][      NUM_PORTS-1:0] pending_older;
+
+  // Bit other of head_older[channel] is set when that head is older
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int other = 0; other < NUM_CHANNELS; other++) begin
+        head_older[channel][other] = slot_older[2*channel+int'(pop_entry_r[channel])]
+                                               [2*other+int'(pop_entry_r[other])];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      pending_valid[port] = (head_valid[2*port] && !class_mbd[2*port]) ||
+          (head_valid[2*port+1] && !class_mbd[2*port+1]);
+      pending_line[port] = head_valid[2*port] ?
+          head[2*port].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH] :
+          head[2*port+1].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        pending_older[port][other] = 1'b0;
+        for (int own = 2 * port; own < 2 * port + 2; own++) begin
+          for (int theirs = 2 * other; theirs < 2 * other + 2; theirs++) begin
+            if (other != port && head_valid[own] && head_valid[theirs] &&
+                head_older[own][theirs]) begin
+              pending_older[port][other] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      line_blocked[port] = 1'b0;
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if (pending_valid[other] && pending_older[port][other] &&
+            pending_line[other] == pending_line[port]) begin
+          line_blocked[port] = 1'b1;
+        end
+      end
     end
   end
 
@@ -462,7 +561,8 @@ module sal_ingress
   assign o_admit_valid = admit_valid_r;
   assign o_admit       = admit_r;
 
-  // R6 refusal: the channel sleeps until its port frees a tracker
+  // R6 refusal: the channel sleeps until its port's request on the line
+  // releases it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_full_mask_r <= '0;
@@ -618,6 +718,16 @@ module sal_ingress
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner))
   else $error("sal_ingress: more than one winner");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(head_valid[2*port] && head_valid[2*port+1]))
+    else $error("sal_ingress: port %0d holds two address requests", port);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_valid_r |-> !line_blocked[admit_r.port])
+  else $error("sal_ingress: admission ahead of an older request to its line");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop & ~head_valid) == '0)
   else $error("sal_ingress: pop from an empty buffer");

@@ -7,6 +7,7 @@ module sal_tracker_alloc
   import sal_tracker_pkg::*;
 #(
     parameter int NUM_CLUSTERS        = 4,
+    parameter int NUM_PORTS           = 7,
     parameter int NUM_TRACKERS        = 64,
     parameter int NUM_RESERVED        = 8,
     parameter int NUM_VICTIM_RESERVED = 2,
@@ -32,6 +33,7 @@ module sal_tracker_alloc
     output logic                       o_admit_id_pred_valid,
     output logic [  TRACKER_WIDTH-1:0] o_admit_id_pred,
     output logic                       o_admit_id_start_ok,
+    output logic [      NUM_PORTS-1:0] o_port_release,
 
     // Victims from the filter banks
     input  logic [NUM_BANKS-1:0]                                         i_victim_valid,
@@ -228,8 +230,8 @@ module sal_tracker_alloc
       line_match[entry] = i_info[entry].line == i_admit_line;
       tail_match[entry]      = i_view[entry].valid && i_view[entry].in_queue &&
                                i_view[entry].tail && line_match[entry];
-      port_line_match[entry] = i_view[entry].valid && !i_view[entry].victim &&
-                               !i_view[entry].failed && line_match[entry] &&
+      port_line_match[entry] = i_view[entry].valid && i_view[entry].in_queue &&
+                               !i_view[entry].victim && line_match[entry] &&
                                i_info[entry].port == i_admit_port;
       id_match[entry]        = i_view[entry].valid && !i_view[entry].victim &&
                                i_view[entry].id_tail && !i_view[entry].response_issued &&
@@ -284,6 +286,52 @@ module sal_tracker_alloc
   assign o_admit_id_start_ok = !id_found || i_view[id_index[INDEX_WIDTH-1:0]].started;
 
   // ==========================================================================
+  // R6 holds
+  // ==========================================================================
+
+  // A refused request is woken when the tracker that filled its port's share
+  // of the line releases it. Waking on any release of the port would let it
+  // retry and take the admission slot again for nothing.
+  logic [NUM_PORTS-1:0]                    hold_valid_r;
+  logic [NUM_PORTS-1:0][TRACKER_WIDTH-1:0] hold_tracker_r;
+  logic                                    refuse;
+  logic                                    refuse_wake;
+
+  assign refuse      = i_admit_valid && line_full;
+  assign refuse_wake = (port_line_match & i_release) != '0;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      o_port_release[port] = hold_valid_r[port] && i_release[hold_tracker_r[port][INDEX_WIDTH-1:0]];
+      if (refuse && refuse_wake && i_admit_port == PORT_WIDTH'(port)) begin
+        o_port_release[port] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (refuse && i_admit_port == PORT_WIDTH'(port)) begin
+          hold_valid_r[port] <= !refuse_wake;
+        end else if (o_port_release[port]) begin
+          hold_valid_r[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (refuse && i_admit_port == PORT_WIDTH'(port)) begin
+        hold_tracker_r[port] <= encode(lowest(port_line_match));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -305,6 +353,13 @@ module sal_tracker_alloc
       writeback_vector
   )))
   else $error("sal_tracker_alloc: writeback count disagrees with trackers");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_hold_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_valid_r[port] |-> i_view[hold_tracker_r[port][INDEX_WIDTH-1:0]].valid &&
+                             i_view[hold_tracker_r[port][INDEX_WIDTH-1:0]].in_queue)
+    else $error("sal_tracker_alloc: port %0d held by a tracker that left its line", port);
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_admit_ready && o_admit_line_full))
   else $error("sal_tracker_alloc: admission both accepted and refused");

@@ -160,6 +160,7 @@ module sal_tracker_table
 
   sal_tracker_alloc #(
       .NUM_CLUSTERS       (NUM_CLUSTERS),
+      .NUM_PORTS          (NUM_PORTS),
       .NUM_TRACKERS       (NUM_TRACKERS),
       .NUM_RESERVED       (NUM_RESERVED),
       .NUM_VICTIM_RESERVED(NUM_VICTIM_RESERVED),
@@ -183,6 +184,7 @@ module sal_tracker_table
       .o_admit_id_pred_valid(admit_id_pred_valid),
       .o_admit_id_pred      (admit_id_pred),
       .o_admit_id_start_ok  (admit_id_start_ok),
+      .o_port_release       (o_port_release),
       .i_victim_valid       (i_victim_valid),
       .o_victim_tracker     (victim_tracker),
       .i_pending_valid      (pending_valid),
@@ -289,9 +291,9 @@ module sal_tracker_table
   logic [    NUM_BANKS-1:0]                    mem_pick_valid;
   logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] mem_pick;
   logic                                        snoop_pick_valid;
-  logic [TRACKER_WIDTH-1:0]                    snoop_pick;
+  logic [  INDEX_WIDTH-1:0]                    snoop_pick;
   logic                                        stream_pick_valid;
-  logic [TRACKER_WIDTH-1:0]                    stream_pick;
+  logic [  INDEX_WIDTH-1:0]                    stream_pick;
   logic                                        b_pick_valid;
   logic [TRACKER_WIDTH-1:0]                    b_pick;
   logic [    NUM_PORTS-1:0]                    b_port_free;
@@ -310,62 +312,57 @@ module sal_tracker_table
     end
   end
 
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_pick
-    sal_tracker_pick #(
-        .NUM_TRACKERS(NUM_TRACKERS)
-    ) u_filter_pick (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_allocate(allocate),
-        .i_ready   (filter_request[bank]),
-        .o_valid   (filter_pick_valid[bank]),
-        .o_index   (filter_pick[bank])
-    );
+  // Pick slots in the shared age order
+  localparam int PICK_FILTER = 0;
+  localparam int PICK_MEM = PICK_FILTER + NUM_BANKS;
+  localparam int PICK_SNOOP = PICK_MEM + NUM_BANKS;
+  localparam int PICK_STREAM = PICK_SNOOP + 1;
+  localparam int PICK_B = PICK_STREAM + 1;
+  localparam int NUM_PICKS = PICK_B + 1;
 
-    sal_tracker_pick #(
-        .NUM_TRACKERS(NUM_TRACKERS)
-    ) u_mem_pick (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_allocate(allocate),
-        .i_ready   (mem_request[bank]),
-        .o_valid   (mem_pick_valid[bank]),
-        .o_index   (mem_pick[bank])
-    );
+  logic [NUM_PICKS-1:0][NUM_TRACKERS-1:0] pick_request;
+  logic [NUM_PICKS-1:0]                   pick_valid;
+  logic [NUM_PICKS-1:0][NUM_TRACKERS-1:0] pick_grant;
+  logic [NUM_PICKS-1:0][ INDEX_WIDTH-1:0] pick_index;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      pick_request[PICK_FILTER+bank] = filter_request[bank];
+      pick_request[PICK_MEM+bank]    = mem_request[bank];
+    end
+    pick_request[PICK_SNOOP]  = snoop_ready;
+    pick_request[PICK_STREAM] = stream_request;
+    pick_request[PICK_B]      = b_request;
   end
 
   sal_tracker_pick #(
-      .NUM_TRACKERS(NUM_TRACKERS)
-  ) u_snoop_pick (
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .NUM_PICKS   (NUM_PICKS)
+  ) u_pick (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_allocate(allocate),
-      .i_ready   (snoop_ready),
-      .o_valid   (snoop_pick_valid),
-      .o_index   (snoop_pick)
+      .i_ready   (pick_request),
+      .o_valid   (pick_valid),
+      .o_grant   (pick_grant),
+      .o_index   (pick_index)
   );
 
-  sal_tracker_pick #(
-      .NUM_TRACKERS(NUM_TRACKERS)
-  ) u_stream_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_allocate(allocate),
-      .i_ready   (stream_request),
-      .o_valid   (stream_pick_valid),
-      .o_index   (stream_pick)
-  );
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      filter_pick_valid[bank] = pick_valid[PICK_FILTER+bank];
+      filter_pick[bank]       = TRACKER_WIDTH'(pick_index[PICK_FILTER+bank]);
+      mem_pick_valid[bank]    = pick_valid[PICK_MEM+bank];
+      mem_pick[bank]          = TRACKER_WIDTH'(pick_index[PICK_MEM+bank]);
+    end
+  end
 
-  sal_tracker_pick #(
-      .NUM_TRACKERS(NUM_TRACKERS)
-  ) u_b_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_allocate(allocate),
-      .i_ready   (b_request),
-      .o_valid   (b_pick_valid),
-      .o_index   (b_pick)
-  );
+  assign snoop_pick_valid  = pick_valid[PICK_SNOOP];
+  assign snoop_pick        = pick_index[PICK_SNOOP];
+  assign stream_pick_valid = pick_valid[PICK_STREAM];
+  assign stream_pick       = pick_index[PICK_STREAM];
+  assign b_pick_valid      = pick_valid[PICK_B];
+  assign b_pick            = TRACKER_WIDTH'(pick_index[PICK_B]);
 
   // ==========================================================================
   // Filter, snoop and memory issue
@@ -418,7 +415,7 @@ module sal_tracker_table
       .i_filter_pick_valid (filter_pick_valid),
       .i_filter_pick       (filter_pick),
       .i_snoop_pick_valid  (snoop_pick_valid),
-      .i_snoop_pick        (snoop_pick[INDEX_WIDTH-1:0]),
+      .i_snoop_pick        (snoop_pick),
       .i_mem_pick_valid    (mem_pick_valid),
       .i_mem_pick          (mem_pick),
       .o_sf_request_valid  (o_sf_request_valid),
@@ -498,7 +495,7 @@ module sal_tracker_table
 
   always_ff @(posedge i_clk) begin
     if (stream_load) begin
-      stream_out_r <= entry_stream[stream_pick[INDEX_WIDTH-1:0]];
+      stream_out_r <= entry_stream[stream_pick];
     end
   end
 
@@ -697,7 +694,7 @@ module sal_tracker_table
       mem_write_done_entry   = 1'b0;
       mem_error_entry        = 1'b0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (filter_load[bank] && filter_pick[bank] == SELF) begin
+        if (filter_load[bank] && pick_grant[PICK_FILTER+bank][entry]) begin
           filter_pick_entry = 1'b1;
         end
         if (filter_scheduled_accept[bank] && filter_tracker[bank] == SELF) begin
@@ -712,7 +709,7 @@ module sal_tracker_table
           fast_snoop_entry      = fast_job_take[bank];
           fast_read_entry       = fast_read_take[bank];
         end
-        if (mem_load[bank] && mem_pick[bank] == SELF) begin
+        if (mem_load[bank] && pick_grant[PICK_MEM+bank][entry]) begin
           mem_pick_entry = 1'b1;
         end
         if (mem_scheduled_accept[bank] && mem_tracker[bank] == SELF) begin
@@ -733,12 +730,12 @@ module sal_tracker_table
     end
 
     assign clear_done_entry   = victim_clear && clear_index == SELF;
-    assign snoop_pick_entry   = snoop_load && snoop_pick == SELF;
+    assign snoop_pick_entry   = snoop_load && pick_grant[PICK_SNOOP][entry];
     assign snoop_issue_entry  = snoop_scheduled_accept && snoop_tracker == SELF;
     assign snoop_done_entry   = i_snoop_done_valid && i_snoop_done.tracker == SELF;
-    assign stream_pick_entry  = stream_load && stream_pick == SELF;
+    assign stream_pick_entry  = stream_load && pick_grant[PICK_STREAM][entry];
     assign stream_issue_entry = stream_accept && stream_out_r.tracker == SELF;
-    assign b_pick_entry       = b_pick_valid && b_pick == SELF;
+    assign b_pick_entry       = pick_grant[PICK_B][entry];
 
     // Port and cluster events
     always_comb begin
@@ -864,16 +861,12 @@ module sal_tracker_table
   // ==========================================================================
 
   always_comb begin
-    o_port_release = '0;
     o_cluster_busy = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
         o_port_pending[port][entry] = view[entry].valid && !view[entry].victim &&
                                       32'(info[entry].port) == port &&
                                       !view[entry].response_done;
-        if (free_vector[entry] && !view[entry].victim && 32'(info[entry].port) == port) begin
-          o_port_release[port] = 1'b1;
-        end
       end
     end
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin

@@ -1,15 +1,17 @@
 // ============================================================================
-// sal_age_matrix.sv : age matrix picking the oldest requester
+// sal_age_matrix.sv : age order with oldest-first picks
 // ============================================================================
 
 module sal_age_matrix #(
-    parameter int N = 64
+    parameter int N        = 64,
+    parameter int REQUESTS = 1
 ) (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic [N-1:0] i_allocate,
-    input  logic [N-1:0] i_request,
-    output logic [N-1:0] o_oldest
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic [       N-1:0]        i_allocate,
+    input  logic [REQUESTS-1:0][N-1:0] i_request,
+    output logic [REQUESTS-1:0][N-1:0] o_oldest,
+    output logic [       N-1:0][N-1:0] o_older
 );
 
   // One bit per pair (row, column) with row < column, set when row is older
@@ -57,24 +59,31 @@ module sal_age_matrix #(
   end
 
   // ==========================================================================
-  // Oldest requester
+  // Full matrix
   // ==========================================================================
 
-  // Bit j of beaten_by[i] is set when entry j is older than entry i
-  logic [N-1:0] beaten_by[N];
-
+  // Bit j of o_older[i] is set when entry j is older than entry i
   for (genvar entry = 0; entry < N; entry++) begin : g_entry
     for (genvar other = 0; other < N; other++) begin : g_other
       if (other < entry) begin : g_lower
-        assign beaten_by[entry][other] = older_r[pair_index(other, entry)];
+        assign o_older[entry][other] = older_r[pair_index(other, entry)];
       end else if (other > entry) begin : g_higher
-        assign beaten_by[entry][other] = !older_r[pair_index(entry, other)];
+        assign o_older[entry][other] = !older_r[pair_index(entry, other)];
       end else begin : g_self
-        assign beaten_by[entry][other] = 1'b0;
+        assign o_older[entry][other] = 1'b0;
       end
     end
+  end
 
-    assign o_oldest[entry] = i_request[entry] && (i_request & beaten_by[entry]) == '0;
+  // ==========================================================================
+  // Oldest requester per request vector
+  // ==========================================================================
+
+  for (genvar request = 0; request < REQUESTS; request++) begin : g_request
+    for (genvar entry = 0; entry < N; entry++) begin : g_entry
+      assign o_oldest[request][entry] = i_request[request][entry] &&
+                                        (i_request[request] & o_older[entry]) == '0;
+    end
   end
 
   // ==========================================================================
@@ -82,14 +91,18 @@ module sal_age_matrix #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_oldest))
-  else $error("sal_age_matrix: more than one oldest entry");
+  for (genvar request = 0; request < REQUESTS; request++) begin : g_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_oldest[request]))
+    else $error("sal_age_matrix: more than one oldest entry for request vector %0d", request);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_request != '0) == (o_oldest != '0))
-  else $error("sal_age_matrix: requests present but no oldest entry");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_request[request] != '0) == (o_oldest[request] != '0))
+    else $error("sal_age_matrix: requests present but no oldest entry in vector %0d", request);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_oldest & ~i_request) == '0)
-  else $error("sal_age_matrix: oldest entry is not requesting");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_oldest[request] & ~i_request[request]) == '0)
+    else $error("sal_age_matrix: oldest entry of vector %0d is not requesting", request);
+  end
 `endif
 
 endmodule
