@@ -1505,12 +1505,15 @@ where ``t_L = 3 + 2 x (K - 1)`` is the filter op with the bank queue,
 ``max(2 x t_S, L_M)`` covers two snoop rounds under the one-holder rule, or
 the wait for the B of an earlier write of the line, which overlaps the snoops.
 
-``t_A`` is two cycles from a handshake or a released hold to the admission
-register, one cycle for each older request of the other ports that is admitted
-first (at most ``NUM_PORTS - 1`` by rule R7), and two cycles to become head,
-so ``t_A = NUM_PORTS + 3`` when trackers are free. A wait for a tracker adds
-to ``t_A``. Victims on the line add one ``S`` each, and a same-ID predecessor
-adds its remaining time.
+``t_A`` is three cycles from a handshake or a released hold to becoming head,
+plus one cycle for each older request of another port that takes the
+admission register first. By rule R7 there are at most ``NUM_PORTS - 1`` such
+requests. Each is admitted once, and an I/O request may also be refused once
+by rule R6 before it, because a refused request is woken only when the
+request that holds its port's share of the line releases it. With free
+trackers, ``t_A = 3 + (NUM_PORTS - 1) + NUM_IO_PORTS``. A wait for a tracker
+adds to ``t_A``. Victims on the line add one ``S`` each, and a same-ID
+predecessor adds its remaining time.
 
 6.3 Hammer test
 ---------------
@@ -1541,8 +1544,8 @@ Table 27 gives the terms of the bound for the hammer test.
      - 9
      - 4 clusters + 3 I/O ports x (1 + 1) - 1
    * - ``t_A``
-     - 10
-     - 7 ports + 3 pipeline cycles
+     - 12
+     - 3 + 6 other ports + 3 I/O refusals
    * - ``t_L``
      - 17
      - ``K = 8``
@@ -1577,7 +1580,7 @@ Table 28 compares the bound with the 2,000-cycle requirement.
      - Requirement (cycles)
    * - Every request
      - ``(N + 1) x (S + t_A)``
-     - 1,920
+     - 1,940
      - 2,000
 
 The hammer test measures the maximum over all requests and checks it against
