@@ -84,6 +84,8 @@ make target and the test that measured it.
 | Read bandwidth, 120-cycle memory | 82% | reported | `make test`, bandwidth |
 | Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
 | Seven ports on eight lines, slowest request | 770 cycles | 2,000 cycles | `make test`, hammer |
+| I/O requests held by the per-line limit with clusters joining the line, slowest request | 1,164 cycles | 2,000 cycles | `make test`, hammer_held_io |
+| Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 93% | 90% | `make test`, bandwidth_with_writebacks |
 | Layout size (16 trackers, 4,096-entry filter), cells after synthesis | 201,091 | 40,000 for a whole-block layout | `make synth SIZE=layout` |
 | Layout size, worst setup slack before placement at 425 MHz | +356 ps | 0 or more | `make synth SIZE=layout` |
 | Message model, states and run time | 6,611,500, 132 s | 300 s | `make model` |
