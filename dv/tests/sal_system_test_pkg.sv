@@ -29,6 +29,7 @@ package sal_system_test_pkg;
   localparam logic [APB_DATA_WIDTH-1:0] CONFIG_FULL = 32'h100B_4034;
   localparam logic [APB_DATA_WIDTH-1:0] ALL_ENABLED = APB_DATA_WIDTH'((1 << NUM_CLUSTERS) - 1);
   localparam logic [APB_DATA_WIDTH-1:0] ERROR_ID_MASK = 32'h001F_07F1;
+  localparam logic [APB_DATA_WIDTH-1:0] ERROR_PORT_MASK = 32'h0000_07F1;
 
   localparam bit [7:0] BARRIER_ID = 8'h40;
   localparam bit [7:0] SECOND_BARRIER_ID = 8'h41;
@@ -58,6 +59,10 @@ package sal_system_test_pkg;
   function automatic logic [APB_DATA_WIDTH-1:0] error_info(sal_error_kind_e kind, int port,
                                                            sal_opcode_e opcode, bit overflow);
     return {11'h0, 5'(opcode), 5'h0, 3'(port), 4'(kind), 2'b00, overflow, 1'b1};
+  endfunction
+
+  function automatic line_t port_line(line_t base, int port);
+    return base + 16 + line_t'(port);
   endfunction
 
   task automatic expect_read(sal_tb_env env, logic [APB_ADDR_WIDTH-1:0] addr,
@@ -151,8 +156,11 @@ package sal_system_test_pkg;
     logic          [    ADDR_WIDTH-1:0] domain_addr;
     logic          [APB_DATA_WIDTH-1:0] drained;
     logic          [APB_DATA_WIDTH-1:0] first_info;
+    logic          [APB_DATA_WIDTH-1:0] logged_info;
+    int                                 logged_port;
     longint                             start_edge;
     sal_tb_request                      request;
+    sal_tb_request                      burst                  [$];
 
     read_only = '{
         REG_ID,
@@ -268,6 +276,29 @@ package sal_system_test_pkg;
     env.apb.write(REG_IRQ_ENABLE, 32'h0);
     expect_interrupt(env, 1'b0, "after the interrupt was disabled");
     expect_read(env, REG_IRQ_STATUS, 32'h1, "IRQ_STATUS with the interrupt disabled");
+
+    // Errors on every port in one cycle are all counted, one is logged
+    clear_error_log(env);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      request                = new_request(port, OP_READ_ONCE, port_line(line, port), 8'h2, 0, 0);
+      request.burst          = BURST_FIXED;
+      request.error_expected = 1'b1;
+      request.rejected       = 1'b1;
+      burst.push_back(request);
+    end
+    present_at(env, current_edge + 4, burst);
+    foreach (burst[index]) env.wait_acked(burst[index]);
+    foreach (burst[index])
+      if (burst[index].issue_edge != burst[0].issue_edge)
+        tb_fail("the refused requests were not taken in one cycle, so the case was not shown");
+    expect_read(env, REG_ERROR_COUNT, NUM_PORTS, "ERROR_COUNT after errors on every port at once");
+    env.apb.read(REG_ERROR_INFO, logged_info);
+    if ((logged_info & ~32'h0000_0700) != error_info(ERR_BURST, 0, OP_READ_ONCE, 1'b1))
+      tb_fail($sformatf("ERROR_INFO reads 0x%08h after errors on every port at once", logged_info));
+    logged_port = int'(logged_info[10:8]);
+    if (logged_port >= NUM_PORTS) tb_fail($sformatf("ERROR_INFO names port %0d", logged_port));
+    expect_error_address(env, addr_of(port_line(line, logged_port), 0),
+                         "after errors on every port at once");
     clear_error_log(env);
     env.finish();
   endtask
@@ -563,16 +594,17 @@ package sal_system_test_pkg;
   endfunction
 
   task automatic test_dvm_message_all(sal_tb_env env);
-    int                               rounds = 24;
-    sal_tb_request                    messages    [           $];
-    sal_tb_request                    current     [NUM_CLUSTERS];
-    int                               issued      [NUM_CLUSTERS];
-    longint                           next_edge   [NUM_CLUSTERS];
-    sal_tb_request                    request;
-    sal_opcode_e                      io_ops      [NUM_IO_PORTS];
-    bit            [NUM_CLUSTERS-1:0] drained;
-    longint                           read_edge;
-    bit                               running;
+    int                                 rounds = 24;
+    sal_tb_request                      messages    [           $];
+    sal_tb_request                      current     [NUM_CLUSTERS];
+    int                                 issued      [NUM_CLUSTERS];
+    longint                             next_edge   [NUM_CLUSTERS];
+    sal_tb_request                      request;
+    sal_opcode_e                        io_ops      [NUM_IO_PORTS];
+    bit            [  NUM_CLUSTERS-1:0] drained;
+    longint                             read_edge;
+    bit                                 running;
+    logic          [APB_DATA_WIDTH-1:0] expected;
 
     env.set_backpressure(70);
     env.set_snoop_delay(1, 24);
@@ -623,6 +655,14 @@ package sal_system_test_pkg;
     expect_read(env, REG_ERROR_INFO, error_info(ERR_OPCODE_PORT, io_port(0), OP_DVM_MESSAGE, 1'b1),
                 "ERROR_INFO after DVM requests from I/O ports", ERROR_ID_MASK | 32'h2);
     expect_read(env, REG_ERROR_COUNT, 32'h3, "ERROR_COUNT after DVM requests from I/O ports");
+    clear_error_log(env);
+
+    // DVM Complete with no Sync waiting
+    request = new_request(2, OP_DVM_COMPLETE, payload(2, 200), 8'h3, 0, 0);
+    refused(env, request);
+    expected = error_info(ERR_UNEXPECTED_ACK, 2, OP_DVM_COMPLETE, 1'b0) & ERROR_PORT_MASK;
+    expect_read(env, REG_ERROR_INFO, expected,
+                "ERROR_INFO after a DVM Complete with no Sync waiting", ERROR_PORT_MASK);
     clear_error_log(env);
 
     // A cluster out of the domain gets no DVM and may send none
@@ -751,6 +791,7 @@ package sal_system_test_pkg;
     sal_tb_request                    message;
     sal_tb_request                    complete;
     sal_tb_request                    hold;
+    sal_tb_request                    second;
     sal_tb_snoop                      forwarded;
     bit            [NUM_CLUSTERS-1:0] drained;
     longint                           drained_edge;
@@ -777,6 +818,19 @@ package sal_system_test_pkg;
     env.cluster[1].ar_valid_percent = 0;
     env.cluster[1].ac_ready_percent = 100;
     wait_dvm_complete_queued(env, 1, complete);
+
+    // A second Sync from C0 while its first waits is refused
+    clear_error_log(env);
+    second = new_request(0, OP_DVM_SYNC, payload(0, 11), DVM_SYNC_ID, 0, 0);
+    refused(env, second);
+    expect_read(env, REG_ERROR_INFO, error_info(ERR_SECOND_OUTSTANDING, 0, OP_DVM_SYNC, 1'b0),
+                "ERROR_INFO after a second Sync", ERROR_ID_MASK);
+    clear_error_log(env);
+
+    // The cluster model expects a DVM Complete after every Sync response,
+    // the refused one included, so that count is taken back.
+    env.cluster[0].dvm_complete_expected--;
+    check_dvm_forward(env, second, SNP_DVM_SYNC, '0);
     expect_not_drained(env, 1, 150, "a Sync waits for its DVM Complete");
     env.cluster[1].ar_valid_percent = 100;
     wait_drained(env, 1, drained_edge);
@@ -837,6 +891,22 @@ package sal_system_test_pkg;
     wait_sync_ended(env, 0, sync);
     check_dvm_forward(env, sync, SNP_DVM_SYNC, others(0));
     check_sync_complete(env, sync, find_complete(env, 0, origin_log), others(0));
+
+    // Alone in the domain, C0 gets its R and DVM Complete without targets
+    set_enables(env, 4'h1);
+    for (int cluster = 1; cluster < NUM_CLUSTERS; cluster++)
+      wait_drained(env, cluster, drained_edge);
+    origin_log = env.cluster[0].snoop_log.size();
+    sync = new_request(0, OP_DVM_SYNC, payload(0, 5), DVM_SYNC_ID, 0, 0);
+    message = new_request(0, OP_DVM_MESSAGE, payload(0, 6), DVM_MESSAGE_ID, 0, 0);
+    env.cluster[0].submit(sync);
+    env.cluster[0].submit(message);
+    wait_sync_ended(env, 0, sync);
+    env.wait_acked(message);
+    check_dvm_forward(env, sync, SNP_DVM_SYNC, '0);
+    check_dvm_forward(env, message, SNP_DVM_MESSAGE, '0);
+    check_sync_complete(env, sync, find_complete(env, 0, origin_log), '0);
+    set_enables(env, '1);
     env.finish();
   endtask
 

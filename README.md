@@ -41,8 +41,8 @@ The features below are built and exercised by the tests that `make test` runs.
 | Snoop engine with eight snoops in flight per cluster and CD bypass to R | Built and tested |
 | Line data buffer with masked merges | Built; merges tested with WriteUnique over SharedDirty |
 | Two AXI4 memory ports with same-line write-before-read ordering | Built and tested |
-| Barriers, DVM forwarding and DVM Sync collection | Built; DVM Sync tested with a draining cluster, concurrent Syncs fail (known issues), barriers not yet tested at the top level |
-| APB register file, drain and broadcast mode | Built; ID, error log and drain tested, a mode switch under traffic not yet tested |
+| Barriers, DVM forwarding and DVM Sync collection | Built and tested; back-to-back Syncs from two clusters fail (known issues) |
+| APB register file, drain and broadcast mode | Built and tested, including re-enable with stale presence bits and mode switches under traffic |
 
 ## Use
 
@@ -77,6 +77,7 @@ make target and the test that measured it.
 | Read bandwidth, 120-cycle memory | 82% | reported | `make test`, bandwidth |
 | Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
 | Seven ports on eight lines, slowest request | 770 cycles | 2,000 cycles | `make test`, hammer |
+| Seven ports on eight lines, slowest request, broadcast mode | 852 cycles | reported | `make test`, hammer_broadcast |
 | Layout size (16 trackers, 4,096-entry filter), cells after synthesis | 201,091 | 40,000 for a whole-block layout | `make synth SIZE=layout` |
 | Layout size, worst setup slack before placement at 425 MHz | +356 ps | 0 or more | `make synth SIZE=layout` |
 | Message model, states and run time | 6,611,500, 132 s | 300 s | `make model` |
@@ -99,7 +100,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | No layout, full-size synthesis, proofs, coverage or mutants | `make pnr`, `make formal`, coverage and the mutant table are not yet built. `make synth SIZE=full` has not been run. |
 | Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
 | Test dvm_sync_concurrent fails | When two clusters issue DVM Syncs back to back, a cluster's new Sync sent right after its CR to the previous DVM Complete gets SLVERR as a second outstanding Sync. |
-| Barriers, DVM messages, broadcast mode switched under traffic | Built but not yet tested at the top level, except DVM Syncs in the drain and concurrent-Sync tests. |
 | Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
 | Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
 | Memory port queue | Requests enter each memory port in order, so a request waiting for a same-line B or a free ID holds unrelated requests behind it. |
