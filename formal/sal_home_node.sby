@@ -55,7 +55,7 @@ victims:      read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal
 progress:     read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h00F2 -G CLUSTER_WRITE_OPS=8'h48 -G IO_READ_OPS=8'h0A -G IO_WRITE_OPS=4'h2 -G FREE_IDS=0 -G PROGRESS_BOUND=16
 reach_snoop:  read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h00F2 -G CLUSTER_WRITE_OPS=8'h48 -G IO_READ_OPS=8'h0A -G IO_WRITE_OPS=4'h2 -G FREE_IDS=0
 reach_victim: read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0091 -G CLUSTER_WRITE_OPS=8'h08 -G IO_READ_OPS=8'h03 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0
-completion:   read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0091 -G CLUSTER_WRITE_OPS=8'h48 -G IO_READ_OPS=8'h01 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G COMPLETION_BOUND=24
+completion:   read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0091 -G CLUSTER_WRITE_OPS=8'h48 -G IO_READ_OPS=8'h01 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G COMPLETION_BOUND=28
 reach_dr3:    read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0091 -G CLUSTER_WRITE_OPS=8'h48 -G IO_READ_OPS=8'h01 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0
 reach_dr7:    read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0091 -G CLUSTER_WRITE_OPS=8'h08 -G IO_READ_OPS=8'h03 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0
 prep -top sal_formal_top

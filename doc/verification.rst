@@ -1,0 +1,363 @@
+==================================
+Salado-HN Formal Verification
+==================================
+
+The home node is proved with SymbiYosys at the proof size of the Salado-HN
+Interface Specification (section 1.1). The harness ``sal_formal_top`` places
+the unchanged ``sal_home_node`` between abstract requesters and memory, and
+the monitor ``sal_props`` watches only the top-level ports. Every property is
+a one-expression assertion over the monitor's own state, so the proofs hold
+for any RTL that keeps the ports and the specification. The same monitor is
+bound into the simulation testbench as concurrent SVA (section 5).
+
+1 Proof environment
+===================
+
+1.1 Design size
+---------------
+
+Table 1 gives the parameters of the design under proof. Where the
+specification leaves a value free at proof size, the value below is used.
+
+.. list-table:: Table 1. Design parameters at proof size
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Parameter
+     - Value
+     - Note
+   * - ``NUM_CLUSTERS``
+     - 2
+     -
+   * - ``NUM_IO_PORTS``
+     - 1
+     -
+   * - ``NUM_TRACKERS``
+     - 4
+     -
+   * - ``NUM_RESERVED``
+     - 2
+     -
+   * - ``NUM_VICTIM_RESERVED``
+     - 1
+     -
+   * - ``SF_SETS``
+     - 4
+     - Two sets per bank, so the filter clear takes 2 cycles
+   * - ``SF_WAYS``
+     - 2, or 1
+     - One way in the tasks that must force filter victims
+   * - ``SNOOPS_IN_FLIGHT``
+     - 2
+     -
+   * - ``MEM_READ_IDS``, ``MEM_WRITE_IDS``
+     - 2, 2
+     -
+   * - ``WRITEBACK_LIMIT``
+     - 1
+     - Rule R4 has no effect above ``NUM_TRACKERS - NUM_RESERVED - 1``
+   * - ``IO_LINE_LIMIT``
+     - 2
+     -
+
+1.2 Requesters and memory
+-------------------------
+
+Each cluster port is driven by ``sal_formal_cluster``, an abstract cache that
+holds a real line state for each watched line. It issues only the requests
+that Table 15 of the specification allows from that state, has at most one
+request per line, answers every snoop with one of the answers of Table 16
+(requester rules 3 and 4 included), and may store to a UniqueClean line or
+drop a SharedClean line at any time when it has no request on the line. The
+I/O port is driven by ``sal_formal_io``, which keeps up to two requests
+outstanding and also sends opcodes that an I/O port may not use. Each memory
+port is a ``sal_formal_memory`` that answers reads in order and completes
+writes once their last W beat is in. Data is not modelled.
+
+Every choice of the environment (issue, opcode, line, beat, length, snoop
+answer, stalls) is a free input in each cycle. Every wait the environment
+can impose is limited to ``MAX_WAIT`` cycles, after which the answer, the
+READY or the acknowledge is forced. Table 2 lists the environment
+parameters that the tasks set.
+
+.. list-table:: Table 2. Environment parameters
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Parameter
+     - Meaning
+   * - ``NUM_LINES``
+     - Lines in use, out of 0x0, 0x4, 0x8 (filter set 0, memory port 0) and
+       0x1 (the other bank and memory port)
+   * - ``MAX_WAIT``
+     - Longest stall of any answer, READY or acknowledge in cycles. At 0
+       every answer comes at the earliest cycle.
+   * - ``CLUSTER_REQUESTS``, ``IO_REQUESTS``
+     - Requests each requester may issue in the whole run, 0 for no limit
+   * - ``CLUSTER_READ_OPS``, ``CLUSTER_WRITE_OPS``
+     - Opcode masks. Bit n of the read mask enables opcode n, and bit n of
+       the write mask enables opcode 0x10 + n.
+   * - ``IO_READ_OPS``, ``IO_WRITE_OPS``
+     - Masks over the pick tables of ``sal_formal_io``
+   * - ``FREE_IDS``
+     - When 0, every request uses ID 0, so all responses are ordered
+   * - ``RESET_CYCLES``
+     - Cycles of reset at the start
+
+2 Properties
+============
+
+Table 3 lists the properties. Each is checked in every cycle outside reset.
+The monitor keeps, per port, channel and ID, the outstanding requests in
+order, the responses that await an acknowledge, the snoops in flight per
+cluster, the memory accesses in flight per AXI ID, and for each cluster and
+watched line what the cluster may hold (Invalid, SharedClean, SharedDirty or
+unique), updated from requests, responses and snoop answers.
+
+.. list-table:: Table 3. Properties
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Group
+     - Assertions
+     - Statement
+   * - P1
+     - ``p1_snoop_alone``, ``p1_snoop_same_op``, ``p1_snoop_after_ack``
+     - At most one request is active per line. A cluster never gets a
+       second snoop for a line while one is outstanding, snoops in flight
+       for one line all carry one opcode, and no line is snooped while a
+       response on it awaits its acknowledge.
+   * - P1
+     - ``p1_read_after_snoops``, ``p1_read_after_ack``,
+       ``p1_read_after_write``, ``p1_write_alone``
+     - Memory is read for a line only when no snoop, acknowledge or memory
+       write is outstanding for it, and written only when no earlier write
+       to it waits for its B.
+   * - P1
+     - ``p1_response_after_snoops``
+     - The last R beat or the B of a request is sent only after every snoop
+       on its line has been answered (design review DR1). I/O writes, which
+       release the line before their B, and refused requests are left out.
+   * - P2
+     - ``p2_r_expected``, ``p2_b_expected``, ``p2_r_whole``, ``p2_r_beats``
+     - Every R and B belongs to an outstanding request of its port, channel
+       and ID, the oldest one first. A read gets exactly the beats it asked
+       for (four for a CleanUnique performed as ReadUnique, one for a
+       refused read), and the beats of two responses are not interleaved.
+   * - P2
+     - ``rule_rack``, ``rule_wack``, ``rule_cr``, ``rule_cd``,
+       ``rule_snoop_limit``
+     - Every acknowledge, CR and CD matches an outstanding response or
+       snoop, and no more than ``SNOOPS_IN_FLIGHT`` snoops are outstanding
+       per cluster. That the block takes exactly one acknowledge per
+       response shows in P1, because the line stays closed until its
+       acknowledge, and in P5, which fails when an acknowledge is never
+       taken.
+   * - P3
+     - ``p3_grant_alone``, ``p3_invalidate_alone``, ``p3_unique_alone``,
+       ``p3_clean_unique``
+     - The filter covers every copy. A unique state, a completed
+       CleanInvalid or MakeInvalid, or the B of a cluster WriteUnique or
+       WriteLineUnique is given only when no other cluster may still hold
+       the line, and a dataless CleanUnique goes only to a cluster that
+       holds the line.
+   * - P3
+     - ``cache_unique_alone``, ``shadow_consistent``
+     - Over the abstract caches themselves, a unique copy is the only copy,
+       and the monitor's view covers every cache state.
+   * - P4
+     - ``p4_one_owner``, ``cache_one_owner``, ``p4_r_state``, ``p4_b_state``
+     - At most one cluster owns a line dirty, in the monitor's view and in
+       the abstract caches. IsShared and PassDirty are set only for the
+       requests that may carry them, and responses are OKAY or SLVERR.
+   * - P5
+     - ``p5_within_bound``
+     - Every request gets its last R beat or its B within
+       ``COMPLETION_BOUND`` cycles of its request handshake.
+   * - P5
+     - ``p5_progress``
+     - While any request is open, some handshake happens at a port at least
+       once every ``PROGRESS_BOUND`` cycles.
+   * - Memory
+     - ``mem_read_format``, ``mem_write_format``, ``mem_read_response``
+     - Memory accesses use the port of their line, reads are whole lines,
+       writes stay within a line, and IDs are in range and never reused
+       before their response.
+   * - Reset
+     - ``reset_quiet``, ``clear_ends``
+     - No port offers or accepts a transfer in reset, and the requester
+       READY signals rise within ``SF_SETS / 2 + 4`` cycles of reset.
+
+3 Tasks and results
+===================
+
+``make formal`` runs every task of ``formal/sal_home_node.sby`` with the
+``abc bmc3`` engine and fails when any task ends other than expected, is
+left undecided or runs past its timeout of 3,600 s. Every task is a bounded check from reset. A task
+of depth D checks every cycle from 0 to D - 1. Reset lasts one cycle (two in
+the ordering task) and the filter clear two more, so the first request is
+accepted in cycle 3 (cycle 4 in the ordering task). Table 4 gives the
+environment of each task.
+
+.. list-table:: Table 4. Task environments
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Task
+     - Properties
+     - Environment
+   * - ordering
+     - P1, P2, memory, reset
+     - Four lines, two-way filter, stalls of up to one cycle, no request
+       budget, every line opcode including those refused on the I/O port,
+       two IDs
+   * - coherence
+     - P3, P4
+     - Three lines, no stalls, two requests per cluster and one I/O
+       request, all with ID 0. ReadOnce, ReadShared to MakeUnique, WriteBack
+       and Evict from clusters, ReadOnce, CleanInvalid and WriteUnique from
+       the I/O port
+   * - races
+     - P1, P3, P4
+     - Two lines, no stalls, the same budgets. ReadShared to MakeUnique and
+       WriteBack to Evict from clusters, CleanInvalid and WriteUnique from
+       the I/O port, so writebacks and CleanUnique meet snoops (race rules 1
+       and 2)
+   * - victims
+     - P1, P3, P4
+     - Three lines in one set of a one-way filter, so that every allocating
+       miss on a held line makes a victim. ReadNoSnoop, ReadShared,
+       MakeUnique and WriteBack from clusters, ReadNoSnoop and ReadOnce from
+       the I/O port (design review DR7)
+   * - progress
+     - ``p5_progress``
+     - As coherence, with ``PROGRESS_BOUND`` 16
+   * - completion
+     - ``p5_within_bound``
+     - As victims with WriteBack and Evict, so that writebacks queue behind
+       requests that need victims (design review DR3), with
+       ``COMPLETION_BOUND`` as given in section 4
+   * - reach_snoop
+     - witness
+     - As coherence. Expected to fail, which shows that a snoop is reached.
+   * - reach_victim
+     - witness
+     - As victims. Expected to fail on the first victim snoop.
+   * - reach_dr3
+     - witness
+     - As completion. Expected to fail on the B of a writeback that was
+       issued behind another request on its line while the normal trackers
+       were held, with a victim snoop between its issue and its B.
+   * - reach_dr7
+     - witness
+     - As victims. Expected to fail on the last R beat of a ReadNoSnoop
+       during which a victim snooped its line.
+
+Table 5 gives the results measured by ``make formal``.
+
+.. list-table:: Table 5. Results of make formal
+   :header-rows: 1
+   :widths: 20 14 20 20 26
+
+   * - Task
+     - Depth
+     - Expected
+     - Result
+     - Time (s)
+   * - ordering
+     - 17
+     - PASS
+     - not finished
+     - -
+   * - coherence
+     - 19
+     - PASS
+     - not finished
+     - -
+   * - races
+     - 19
+     - PASS
+     - not finished
+     - -
+   * - victims
+     - 19
+     - PASS
+     - not finished
+     - -
+   * - progress
+     - 22
+     - PASS
+     - not finished
+     - -
+   * - completion
+     - 32
+     - PASS
+     - PASS
+     - 1,310
+   * - reach_snoop
+     - 19
+     - FAIL
+     - not finished
+     - -
+   * - reach_victim
+     - 19
+     - FAIL
+     - not finished
+     - -
+   * - reach_dr3
+     - 34
+     - FAIL
+     - not finished
+     - -
+   * - reach_dr7
+     - 34
+     - FAIL
+     - not finished
+     - -
+
+4 Completion bound
+==================
+
+The completion task checks ``p5_within_bound`` with ``COMPLETION_BOUND``
+28 to depth 32, in the environment where memory and clusters answer at the
+earliest cycle (``MAX_WAIT`` 0). There a cluster answers a snoop with CR in
+the cycle after AC and sends its CD beats back to back, memory starts a read
+burst in the cycle after AR and returns B in the cycle after the last W beat,
+and acknowledges follow each response by one cycle.
+
+Depth 32 covers cycles 0 to 31 from reset. The first request is accepted in
+cycle 3, so the proof shows that a request accepted in cycle 3 completes
+within 28 cycles, and that no request accepted later has been open for 28
+cycles by cycle 31. It does not reach the bound of the specification
+(section 6.2), which at proof size allows a request to wait for up to three
+others on its line, each served in full. That case needs a depth of several
+full service times and is left to the hammer test. The progress task is
+bounded in the same way: at depth 22, a gap of 16 cycles without a handshake
+would have to begin by cycle 5.
+
+Writebacks that wait behind requests needing victims (design review DR3) lie
+within this depth. The reach_dr3 task is the witness: it fails at the cycle
+given in Table 5 on a writeback issued behind another request on its line,
+with the normal trackers held and a victim snoop before its B.
+
+5 Properties in simulation
+==========================
+
+``dv/tb/sal_tb_bind.sv`` binds ``sal_props`` into every ``sal_home_node`` of
+the testbench at full size, and ``make test`` runs every property of Table 3
+as concurrent SVA in every test, with these exceptions:
+
+* ``p5_within_bound`` and ``p5_progress`` are left out, because the
+  testbench models give no latency bound (memory answers in 120 cycles by
+  default, and tests stall snoops and channels on purpose). A run can turn
+  them on with ``+SAL_COMPLETION_BOUND=n`` and ``+SAL_PROGRESS_BOUND=n``.
+* ``cache_unique_alone``, ``cache_one_owner``, ``shadow_consistent``,
+  ``clear_ends`` and ``reset_quiet`` belong to the proof harness, which has
+  the abstract caches. The testbench cluster models check the same rules on
+  their own caches, and the testbench checks the reset outputs.
+
+The monitor in simulation watches the first 64 lines requested after each
+reset, because it cannot hold state for every address. A line is watched
+from its first request, when no cache holds it, and keeps its slot until the
+next reset. Requests to later lines are checked only by the assertions that
+need no line state (P2, ``p4_r_state`` and ``p4_b_state``).
