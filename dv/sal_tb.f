@@ -5,5 +5,7 @@ dv/tb/sal_tb_pkg.sv
 dv/tests/sal_test_pkg.sv
 dv/tests/sal_review_test_pkg.sv
 dv/tests/sal_model_test_pkg.sv
+formal/sal_props.sv
+dv/tb/sal_tb_bind.sv
 dv/tb/sal_tb.sv
 dv/tb/sal_tb_exit.cpp
