@@ -32,8 +32,8 @@ Table 1 lists the faults found in the first review.
        of the request are collated. The first beats are still forwarded
        early (section 4.1).
      - readunique_slow_snoop (make test), with one snoop queue full and
-       slow CRs, and the assertion p1_response_after_snoops (make formal,
-       ordering task, and make test).
+       slow CRs, and the assertion p1_response_after_snoops, which holds in
+       every test of make test and in the races task of make formal.
    * - DR2
      - C0 holds A shared and has a CleanUnique queued. A ReadShared snoop
        picks C0, which drops to Invalid and stays marked. The CleanUnique
@@ -51,8 +51,9 @@ Table 1 lists the faults found in the first review.
      - ``NUM_VICTIM_RESERVED`` trackers (two, one at proof size) are kept for
        victims alone, and victims may also take any free tracker
        (section 1.1).
-     - victim_reserve (make test), the pipeline model (make model), and the
-       completion and reach_dr3 tasks (make formal).
+     - victim_reserve (make test) and the pipeline model (make model). The
+       completion and reach_dr3 tasks (make formal) have not yet passed in
+       full.
    * - DR4
      - Seven ports stream reads, each with a single ARID. Holding same-ID
        requests at ingress gives about 10 bytes per cycle against the 32 the
@@ -85,8 +86,8 @@ Table 1 lists the faults found in the first review.
      - Medium
      - A request has started once it has issued anything, and one that
        makes no filter op starts when it becomes active (section 5.6).
-     - victim_nosnoop (make test), and the victims and reach_dr7 tasks
-       (make formal).
+     - victim_nosnoop (make test). The victims and reach_dr7 tasks (make
+       formal) have not yet passed in full.
    * - DR8
      - Fifty-six requests to one hot line each wait for the requests ahead,
        about 56 service times, which is past 2,000 cycles.

@@ -193,7 +193,9 @@ unique), updated from requests, responses and snoop answers.
 
 ``make formal`` runs every task of ``formal/sal_home_node.sby`` with the
 ``abc bmc3`` engine and fails when any task ends other than expected, is
-left undecided or runs past its timeout of 3,600 s. Every task is a bounded check from reset. A task
+left undecided or times out. The timeout of each task is 10,800 s, counted
+by sby from the start of the run, so tasks that wait for a free job slot
+under ``JOBS`` use up part of it. Every task is a bounded check from reset. A task
 of depth D checks every cycle from 0 to D - 1. Reset lasts one cycle (two in
 the ordering task) and the filter clear two more, so the first request is
 accepted in cycle 3 (cycle 4 in the ordering task). Table 4 gives the
@@ -253,11 +255,18 @@ environment of each task.
      - As victims. Expected to fail on the last R beat of a ReadNoSnoop
        during which a victim snooped its line.
 
-Table 5 gives the results measured by ``make formal``.
+Table 5 gives the results of the last run of ``make formal``, made with
+``JOBS=3`` on a shared machine under heavy load and a timeout of 3,600 s at
+the time. Only the races task finished in that run. The completion row
+comes from a run of that task alone (``sby sal_home_node.sby completion``)
+after its bound was raised to 28. For a task that timed out, the steps that
+the engine had checked without a failure are given. The run does not
+establish the other proofs at their stated depths, so they stand as open
+until ``make formal`` passes in full.
 
 .. list-table:: Table 5. Results of make formal
    :header-rows: 1
-   :widths: 20 14 20 20 26
+   :widths: 18 10 14 40 18
 
    * - Task
      - Depth
@@ -267,60 +276,62 @@ Table 5 gives the results measured by ``make formal``.
    * - ordering
      - 17
      - PASS
-     - not finished
-     - -
+     - TIMEOUT, not started
+     - 3,601
    * - coherence
      - 19
      - PASS
-     - not finished
-     - -
+     - TIMEOUT, steps 0 to 15 clean
+     - 3,601
    * - races
      - 19
      - PASS
-     - not finished
-     - -
+     - PASS
+     - 3,450
    * - victims
      - 19
      - PASS
-     - not finished
-     - -
+     - TIMEOUT, not started
+     - 3,601
    * - progress
      - 22
      - PASS
-     - not finished
-     - -
+     - TIMEOUT, not started
+     - 3,601
    * - completion
      - 32
      - PASS
-     - PASS
+     - PASS (run alone)
      - 1,310
    * - reach_snoop
      - 19
      - FAIL
-     - not finished
-     - -
+     - TIMEOUT, not started
+     - 3,601
    * - reach_victim
      - 19
      - FAIL
-     - not finished
-     - -
+     - TIMEOUT, not started
+     - 3,601
    * - reach_dr3
      - 34
      - FAIL
-     - not finished
-     - -
+     - TIMEOUT, no witness in steps 0 to 20
+     - 3,601
    * - reach_dr7
      - 34
      - FAIL
-     - not finished
-     - -
+     - TIMEOUT, no witness in steps 0 to 19
+     - 3,601
 
 4 Completion bound
 ==================
 
 The completion task checks ``p5_within_bound`` with ``COMPLETION_BOUND``
-28 to depth 32, in the environment where memory and clusters answer at the
-earliest cycle (``MAX_WAIT`` 0). There a cluster answers a snoop with CR in
+28 to depth 32. A bound of 24 fails at step 28, where a request accepted in
+cycle 4 is still open, so the bound is set at 28. The task runs in the
+environment where memory and clusters answer at the earliest cycle
+(``MAX_WAIT`` 0). There a cluster answers a snoop with CR in
 the cycle after AC and sends its CD beats back to back, memory starts a read
 burst in the cycle after AR and returns B in the cycle after the last W beat,
 and acknowledges follow each response by one cycle.
@@ -335,10 +346,12 @@ full service times and is left to the hammer test. The progress task is
 bounded in the same way: at depth 22, a gap of 16 cycles without a handshake
 would have to begin by cycle 5.
 
-Writebacks that wait behind requests needing victims (design review DR3) lie
-within this depth. The reach_dr3 task is the witness: it fails at the cycle
-given in Table 5 on a writeback issued behind another request on its line,
-with the normal trackers held and a victim snoop before its B.
+Writebacks that wait behind requests needing victims (design review DR3) are
+not yet shown to lie within this depth. The reach_dr3 task is the witness,
+and it had found no such case by step 20 when it timed out. Likewise the
+reach_dr7 task had not yet shown, by step 19, a victim on the line of an
+outstanding ReadNoSnoop, so the victims task at depth 19 is not yet known
+to cover design review DR7.
 
 5 Properties in simulation
 ==========================

@@ -33,7 +33,7 @@ reach_snoop:  expect fail
 reach_victim: expect fail
 reach_dr3:    expect fail
 reach_dr7:    expect fail
-timeout 3600
+timeout 10800
 multiclock off
 vcd_sim on
 aigsmt none
