@@ -8,5 +8,7 @@ dv/tests/sal_model_test_pkg.sv
 dv/tests/sal_error_test_pkg.sv
 dv/tests/sal_mbd_test_pkg.sv
 dv/tests/sal_system_test_pkg.sv
+formal/sal_props.sv
+dv/tb/sal_tb_bind.sv
 dv/tb/sal_tb.sv
 dv/tb/sal_tb_exit.cpp
