@@ -55,8 +55,7 @@ module sal_data_buffer
   localparam int NUM_FILLS = 2;
   localparam int NUM_DRAINS = 2;
   localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
-  localparam int W_STAGE_DEPTH = 2;
-  localparam int STREAM_DEPTH = 6;
+  localparam int STREAM_DEPTH = 4;
 
   // Writers: W ports, then snoop data, then fills
   localparam int SNOOP_BASE = NUM_PORTS;
@@ -68,6 +67,7 @@ module sal_data_buffer
   localparam int NUM_READERS = NUM_PORTS + NUM_DRAINS;
 
   typedef logic [STRB_WIDTH-1:0] byte_mask_t;
+  typedef logic [INDEX_WIDTH-1:0] index_t;
 
   // Counts and grant indexes of the shared blocks are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
@@ -84,88 +84,47 @@ module sal_data_buffer
   // Line state flags
   // ==========================================================================
 
-  // Byte-valid is not reset because every allocation clears it first
-  byte_mask_t        [   NUM_BANKS-1:0] byte_valid_r  [NUM_TRACKERS];
-  logic              [   NUM_BANKS-1:0] beat_written_r[NUM_TRACKERS];
-  logic              [   NUM_BANKS-1:0] beat_error_r  [NUM_TRACKERS];
-  logic              [NUM_TRACKERS-1:0] pass_dirty_r;
-
-  // ==========================================================================
-  // W staging
-  // ==========================================================================
-
-  logic              [   NUM_PORTS-1:0] w_head_valid;
-  sal_buffer_write_t [   NUM_PORTS-1:0] w_head;
-  logic              [   NUM_PORTS-1:0] w_head_pop;
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_w_stage
-    sal_fifo #(
-        .T    (sal_buffer_write_t),
-        .DEPTH(W_STAGE_DEPTH)
-    ) u_w_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_w_write_valid[port]),
-        .o_ready(o_w_write_ready[port]),
-        .i_data (i_w_write[port]),
-        .o_valid(w_head_valid[port]),
-        .i_ready(w_head_pop[port]),
-        .o_data (w_head[port]),
-        .o_count()
-    );
-  end
+  // Byte-valid is not reset because every allocation clears it first. It is
+  // held per bank so that each bank looks up only its own rows.
+  byte_mask_t [NUM_TRACKERS-1:0]                 byte_valid_r   [   NUM_BANKS];
+  logic       [   NUM_BANKS-1:0]                 beat_written_r [NUM_TRACKERS];
+  logic       [   NUM_BANKS-1:0]                 beat_error_r   [NUM_TRACKERS];
+  logic       [NUM_TRACKERS-1:0]                 pass_dirty_r;
 
   // ==========================================================================
   // Writer table
   // ==========================================================================
 
-  logic       [NUM_WRITERS-1:0]                    writer_valid;
-  logic       [NUM_WRITERS-1:0][TRACKER_WIDTH-1:0] writer_tracker;
-  logic       [NUM_WRITERS-1:0][   BEAT_WIDTH-1:0] writer_beat;
-  logic       [NUM_WRITERS-1:0][   DATA_WIDTH-1:0] writer_data;
-  byte_mask_t [NUM_WRITERS-1:0]                    writer_mask;
-  logic       [NUM_WRITERS-1:0]                    writer_is_data;
-  logic       [NUM_WRITERS-1:0]                    writer_error;
-  logic       [NUM_WRITERS-1:0]                    writer_pass_dirty;
-  logic       [NUM_WRITERS-1:0]                    writer_granted;
+  // W beats are written straight from the ingress W buffers. Data writers
+  // carry no mask, since their mask comes from the bank after arbitration.
+  logic       [ NUM_WRITERS-1:0]                 writer_valid;
+  index_t     [ NUM_WRITERS-1:0]                 writer_tracker;
+  logic       [ NUM_WRITERS-1:0][BEAT_WIDTH-1:0] writer_beat;
+  logic       [ NUM_WRITERS-1:0][DATA_WIDTH-1:0] writer_data;
+  logic       [ NUM_WRITERS-1:0]                 writer_granted;
 
-  // Snoop data and fills go under the inverse of byte-valid so W bytes survive
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      writer_valid[port]      = w_head_valid[port];
-      writer_tracker[port]    = w_head[port].tracker;
-      writer_beat[port]       = w_head[port].beat;
-      writer_data[port]       = w_head[port].data;
-      writer_mask[port]       = w_head[port].strb;
-      writer_is_data[port]    = 1'b0;
-      writer_error[port]      = 1'b0;
-      writer_pass_dirty[port] = 1'b0;
+      writer_valid[port]   = i_w_write_valid[port];
+      writer_tracker[port] = i_w_write[port].tracker[INDEX_WIDTH-1:0];
+      writer_beat[port]    = i_w_write[port].beat;
+      writer_data[port]    = i_w_write[port].data;
     end
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      writer_valid[SNOOP_BASE+cluster] = i_snoop_data_valid[cluster];
-      writer_tracker[SNOOP_BASE+cluster] = i_snoop_data[cluster].tracker;
-      writer_beat[SNOOP_BASE+cluster] = i_snoop_data[cluster].beat;
-      writer_data[SNOOP_BASE+cluster] = i_snoop_data[cluster].data;
-      writer_mask[SNOOP_BASE+cluster]       =
-          ~byte_valid_r[i_snoop_data[cluster].tracker[INDEX_WIDTH-1:0]][i_snoop_data[cluster].beat];
-      writer_is_data[SNOOP_BASE+cluster] = 1'b1;
-      writer_error[SNOOP_BASE+cluster] = i_snoop_data[cluster].error;
-      writer_pass_dirty[SNOOP_BASE+cluster] = i_snoop_data[cluster].pass_dirty;
+      writer_valid[SNOOP_BASE+cluster]   = i_snoop_data_valid[cluster];
+      writer_tracker[SNOOP_BASE+cluster] = i_snoop_data[cluster].tracker[INDEX_WIDTH-1:0];
+      writer_beat[SNOOP_BASE+cluster]    = i_snoop_data[cluster].beat;
+      writer_data[SNOOP_BASE+cluster]    = i_snoop_data[cluster].data;
     end
     for (int fill = 0; fill < NUM_FILLS; fill++) begin
-      writer_valid[FILL_BASE+fill] = i_fill_valid[fill];
-      writer_tracker[FILL_BASE+fill] = i_fill[fill].tracker;
-      writer_beat[FILL_BASE+fill] = i_fill[fill].beat;
-      writer_data[FILL_BASE+fill] = i_fill[fill].data;
-      writer_mask[FILL_BASE+fill]       =
-          ~byte_valid_r[i_fill[fill].tracker[INDEX_WIDTH-1:0]][i_fill[fill].beat];
-      writer_is_data[FILL_BASE+fill] = 1'b1;
-      writer_error[FILL_BASE+fill] = i_fill[fill].error;
-      writer_pass_dirty[FILL_BASE+fill] = 1'b0;
+      writer_valid[FILL_BASE+fill]   = i_fill_valid[fill];
+      writer_tracker[FILL_BASE+fill] = i_fill[fill].tracker[INDEX_WIDTH-1:0];
+      writer_beat[FILL_BASE+fill]    = i_fill[fill].beat;
+      writer_data[FILL_BASE+fill]    = i_fill[fill].data;
     end
   end
 
-  assign w_head_pop         = writer_granted[NUM_PORTS-1:0];
+  assign o_w_write_ready    = writer_granted[NUM_PORTS-1:0];
   assign o_snoop_data_ready = writer_granted[SNOOP_BASE+:NUM_CLUSTERS];
   assign o_fill_ready       = writer_granted[FILL_BASE+:NUM_FILLS];
 
@@ -173,24 +132,24 @@ module sal_data_buffer
   // Readers
   // ==========================================================================
 
-  logic [NUM_READERS-1:0]                    reader_valid;
-  logic [NUM_READERS-1:0][TRACKER_WIDTH-1:0] reader_tracker;
-  logic [NUM_READERS-1:0][   BEAT_WIDTH-1:0] reader_beat;
-  logic [NUM_READERS-1:0]                    reader_granted;
+  logic   [NUM_READERS-1:0]                    reader_valid;
+  index_t [NUM_READERS-1:0]                    reader_tracker;
+  logic   [NUM_READERS-1:0][   BEAT_WIDTH-1:0] reader_beat;
+  logic   [NUM_READERS-1:0]                    reader_granted;
 
-  logic [  NUM_PORTS-1:0]                    stream_read_request;
-  logic [  NUM_PORTS-1:0][TRACKER_WIDTH-1:0] fetch_tracker;
-  logic [  NUM_PORTS-1:0][   BEAT_WIDTH-1:0] fetch_beat;
+  logic   [  NUM_PORTS-1:0]                    stream_read_request;
+  logic   [  NUM_PORTS-1:0][TRACKER_WIDTH-1:0] fetch_tracker;
+  logic   [  NUM_PORTS-1:0][   BEAT_WIDTH-1:0] fetch_beat;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       reader_valid[port]   = stream_read_request[port];
-      reader_tracker[port] = fetch_tracker[port];
+      reader_tracker[port] = fetch_tracker[port][INDEX_WIDTH-1:0];
       reader_beat[port]    = fetch_beat[port];
     end
     for (int drain = 0; drain < NUM_DRAINS; drain++) begin
       reader_valid[DRAIN_BASE+drain]   = i_drain_valid[drain];
-      reader_tracker[DRAIN_BASE+drain] = i_drain[drain].tracker;
+      reader_tracker[DRAIN_BASE+drain] = i_drain[drain].tracker[INDEX_WIDTH-1:0];
       reader_beat[DRAIN_BASE+drain]    = i_drain[drain].beat;
     end
   end
@@ -201,23 +160,28 @@ module sal_data_buffer
   // Banks
   // ==========================================================================
 
-  logic       [NUM_BANKS-1:0]                    bank_write_valid;
-  logic       [NUM_BANKS-1:0]                    bank_write_is_data;
-  logic       [NUM_BANKS-1:0][TRACKER_WIDTH-1:0] bank_write_tracker;
-  logic       [NUM_BANKS-1:0][   DATA_WIDTH-1:0] bank_write_data;
-  byte_mask_t [NUM_BANKS-1:0]                    bank_write_mask;
-  logic       [NUM_BANKS-1:0]                    bank_write_error;
-  logic       [NUM_BANKS-1:0]                    bank_write_pass_dirty;
-  logic       [NUM_BANKS-1:0]                    bank_data_write_valid;
-  logic       [NUM_BANKS-1:0][  NUM_WRITERS-1:0] write_grant;
-  logic       [NUM_BANKS-1:0]                    bank_read_valid;
-  logic       [NUM_BANKS-1:0][TRACKER_WIDTH-1:0] bank_read_tracker;
-  logic       [NUM_BANKS-1:0][  NUM_READERS-1:0] read_grant;
-  logic       [NUM_BANKS-1:0][   DATA_WIDTH-1:0] bank_read_data;
+  logic       [NUM_BANKS-1:0]                  bank_write_valid;
+  logic       [NUM_BANKS-1:0]                  bank_write_is_data;
+  index_t     [NUM_BANKS-1:0]                  bank_write_tracker;
+  logic       [NUM_BANKS-1:0][ DATA_WIDTH-1:0] bank_write_data;
+  byte_mask_t [NUM_BANKS-1:0]                  bank_write_strb;
+  byte_mask_t [NUM_BANKS-1:0]                  bank_write_mask;
+  logic       [NUM_BANKS-1:0]                  bank_write_error;
+  logic       [NUM_BANKS-1:0]                  bank_write_pass_dirty;
+  logic       [NUM_BANKS-1:0]                  bank_data_write_valid;
+  logic       [NUM_BANKS-1:0][NUM_WRITERS-1:0] write_grant;
+  logic       [NUM_BANKS-1:0]                  bank_read_valid;
+  logic       [NUM_BANKS-1:0]                  bank_read_valid_r;
+  index_t     [NUM_BANKS-1:0]                  bank_read_tracker;
+  logic       [NUM_BANKS-1:0][NUM_READERS-1:0] read_grant;
+  logic       [NUM_BANKS-1:0][ DATA_WIDTH-1:0] bank_read_data;
+  logic       [NUM_BANKS-1:0][ DATA_WIDTH-1:0] bank_out_data;
+  byte_mask_t [NUM_BANKS-1:0]                  bank_read_strb_r;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic [NUM_WRITERS-1:0] write_request;
-    logic [NUM_READERS-1:0] read_request;
+    logic       [NUM_WRITERS-1:0] write_request;
+    logic       [NUM_READERS-1:0] read_request;
+    byte_mask_t                   valid_bytes;
 
     // Write arbitration
     always_comb begin
@@ -238,26 +202,37 @@ module sal_data_buffer
         .o_grant_valid(bank_write_valid[bank])
     );
 
+    // Write word, with strobes from W writers and flags from data writers
     always_comb begin
-      bank_write_is_data[bank]    = 1'b0;
       bank_write_tracker[bank]    = '0;
       bank_write_data[bank]       = '0;
-      bank_write_mask[bank]       = '0;
+      bank_write_strb[bank]       = '0;
       bank_write_error[bank]      = 1'b0;
       bank_write_pass_dirty[bank] = 1'b0;
       for (int writer = 0; writer < NUM_WRITERS; writer++) begin
-        if (write_grant[bank][writer]) begin
-          bank_write_is_data[bank] |= writer_is_data[writer];
-          bank_write_tracker[bank] |= writer_tracker[writer];
-          bank_write_data[bank] |= writer_data[writer];
-          bank_write_mask[bank] |= writer_mask[writer];
-          bank_write_error[bank] |= writer_error[writer];
-          bank_write_pass_dirty[bank] |= writer_pass_dirty[writer];
-        end
+        bank_write_tracker[bank] |= write_grant[bank][writer] ? writer_tracker[writer] : '0;
+        bank_write_data[bank] |= write_grant[bank][writer] ? writer_data[writer] : '0;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        bank_write_strb[bank] |= write_grant[bank][port] ? i_w_write[port].strb : '0;
+      end
+      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+        bank_write_error[bank] |= write_grant[bank][SNOOP_BASE+cluster] &&
+            i_snoop_data[cluster].error;
+        bank_write_pass_dirty[bank] |= write_grant[bank][SNOOP_BASE+cluster] &&
+            i_snoop_data[cluster].pass_dirty;
+      end
+      for (int fill = 0; fill < NUM_FILLS; fill++) begin
+        bank_write_error[bank] |= write_grant[bank][FILL_BASE+fill] && i_fill[fill].error;
       end
     end
 
+    assign bank_write_is_data[bank] = write_grant[bank][NUM_WRITERS-1:SNOOP_BASE] != '0;
     assign bank_data_write_valid[bank] = bank_write_valid[bank] && bank_write_is_data[bank];
+
+    // Snoop data and fills go under the inverse of byte-valid so W bytes survive
+    assign valid_bytes = byte_valid_r[bank][bank_write_tracker[bank]];
+    assign bank_write_mask[bank] = bank_write_is_data[bank] ? ~valid_bytes : bank_write_strb[bank];
 
     // Read arbitration
     always_comb begin
@@ -281,9 +256,7 @@ module sal_data_buffer
     always_comb begin
       bank_read_tracker[bank] = '0;
       for (int reader = 0; reader < NUM_READERS; reader++) begin
-        if (read_grant[bank][reader]) begin
-          bank_read_tracker[bank] |= reader_tracker[reader];
-        end
+        bank_read_tracker[bank] |= read_grant[bank][reader] ? reader_tracker[reader] : '0;
       end
     end
 
@@ -293,13 +266,32 @@ module sal_data_buffer
     ) u_ram (
         .i_clk          (i_clk),
         .i_write_enable (bank_write_valid[bank]),
-        .i_write_address(bank_write_tracker[bank][INDEX_WIDTH-1:0]),
+        .i_write_address(bank_write_tracker[bank]),
         .i_write_data   (bank_write_data[bank]),
         .i_write_mask   (expand_mask(bank_write_mask[bank])),
         .i_read_enable  (bank_read_valid[bank]),
-        .i_read_address (bank_read_tracker[bank][INDEX_WIDTH-1:0]),
+        .i_read_address (bank_read_tracker[bank]),
         .o_read_data    (bank_read_data[bank])
     );
+
+    // Bank output: last cycle's read, or else this cycle's data write. Streams
+    // take a write from here only in a cycle when no read returns.
+    assign bank_out_data[bank] = bank_read_valid_r[bank] ? bank_read_data[bank] :
+        bank_write_data[bank];
+
+    always_ff @(posedge i_clk) begin
+      if (bank_read_valid[bank]) begin
+        bank_read_strb_r[bank] <= byte_valid_r[bank][bank_read_tracker[bank]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_read_valid_r <= '0;
+    end else begin
+      bank_read_valid_r <= bank_read_valid;
+    end
   end
 
   always_comb begin
@@ -335,7 +327,7 @@ module sal_data_buffer
         error      = clear ? '0 : beat_error_r[tracker];
         pass_dirty = clear ? 1'b0 : pass_dirty_r[tracker];
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          if (bank_data_write_valid[bank] && bank_write_tracker[bank] == TRACKER_WIDTH'(tracker)) begin
+          if (bank_data_write_valid[bank] && bank_write_tracker[bank] == index_t'(tracker)) begin
             written[bank] = 1'b1;
             error[bank]   = bank_write_error[bank];
             pass_dirty    = pass_dirty || bank_write_pass_dirty[bank];
@@ -349,17 +341,18 @@ module sal_data_buffer
   end
 
   always_ff @(posedge i_clk) begin
-    for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
-      logic clear;
-      clear = i_clear_valid && i_clear_tracker == TRACKER_WIDTH'(tracker);
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
         byte_mask_t valid_bytes;
-        valid_bytes = clear ? '0 : byte_valid_r[tracker][bank];
-        if (bank_write_valid[bank] && !bank_write_is_data[bank] &&
-            bank_write_tracker[bank] == TRACKER_WIDTH'(tracker)) begin
-          valid_bytes = valid_bytes | bank_write_mask[bank];
+        valid_bytes = byte_valid_r[bank][tracker];
+        if (i_clear_valid && i_clear_tracker == TRACKER_WIDTH'(tracker)) begin
+          valid_bytes = '0;
         end
-        byte_valid_r[tracker][bank] <= valid_bytes;
+        if (bank_write_valid[bank] && !bank_write_is_data[bank] &&
+            bank_write_tracker[bank] == index_t'(tracker)) begin
+          valid_bytes = valid_bytes | bank_write_strb[bank];
+        end
+        byte_valid_r[bank][tracker] <= valid_bytes;
       end
     end
   end
@@ -373,15 +366,15 @@ module sal_data_buffer
       o_write_done_valid <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        o_write_done_valid[port] <= w_head_pop[port] && w_head[port].last;
+        o_write_done_valid[port] <= o_w_write_ready[port] && i_w_write[port].last;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (w_head_pop[port]) begin
-        o_write_done_tracker[port] <= w_head[port].tracker;
+      if (o_w_write_ready[port]) begin
+        o_write_done_tracker[port] <= i_w_write[port].tracker;
       end
     end
   end
@@ -390,9 +383,9 @@ module sal_data_buffer
   // Drains
   // ==========================================================================
 
-  logic       [NUM_DRAINS-1:0]                 drain_read_r;
-  logic       [NUM_DRAINS-1:0][BEAT_WIDTH-1:0] drain_bank_r;
-  byte_mask_t [NUM_DRAINS-1:0]                 drain_strb_r;
+  logic [NUM_DRAINS-1:0]                 drain_read_r;
+  logic [NUM_DRAINS-1:0][BEAT_WIDTH-1:0] drain_bank_r;
+  logic [NUM_DRAINS-1:0]                 drain_full_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -408,12 +401,11 @@ module sal_data_buffer
     for (int drain = 0; drain < NUM_DRAINS; drain++) begin
       if (o_drain_ready[drain]) begin
         drain_bank_r[drain] <= i_drain[drain].beat;
-        drain_strb_r[drain] <= i_drain[drain].full ? '1 :
-            byte_valid_r[i_drain[drain].tracker[INDEX_WIDTH-1:0]][i_drain[drain].beat];
+        drain_full_r[drain] <= i_drain[drain].full;
       end
       if (drain_read_r[drain]) begin
-        o_drain_data[drain].data <= bank_read_data[drain_bank_r[drain]];
-        o_drain_data[drain].strb <= drain_strb_r[drain];
+        o_drain_data[drain].data <= bank_out_data[drain_bank_r[drain]];
+        o_drain_data[drain].strb <= drain_full_r[drain] ? '1 : bank_read_strb_r[drain_bank_r[drain]];
       end
     end
   end
@@ -422,11 +414,12 @@ module sal_data_buffer
   // R streams
   // ==========================================================================
 
-  logic             [NUM_PORTS-1:0] stream_push;
-  logic             [NUM_PORTS-1:0] stream_room;
-  sal_read_stream_t [NUM_PORTS-1:0] stream_entry;
-  logic                             table_stream_hit;
-  logic                             mbd_stream_hit;
+  logic             [NUM_PORTS-1:0]      stream_push;
+  logic             [NUM_PORTS-1:0]      stream_room;
+  logic             [NUM_PORTS-1:0][1:0] stream_pending;
+  sal_read_stream_t [NUM_PORTS-1:0]      stream_entry;
+  logic                                  table_stream_hit;
+  logic                                  mbd_stream_hit;
 
   // A stream from the table wins its port over one from sal_mbd
   always_comb begin
@@ -438,6 +431,8 @@ module sal_data_buffer
       table_here = i_stream_valid && i_stream.port == PORT_WIDTH'(port);
       mbd_here = i_mbd_stream_valid && i_mbd_stream.port == PORT_WIDTH'(port) && !table_here;
       stream_push[port] = table_here || mbd_here;
+      stream_pending[port] = 2'(i_stream_valid && i_stream.port == PORT_WIDTH'(port)) +
+          2'(i_mbd_stream_valid && i_mbd_stream.port == PORT_WIDTH'(port));
       stream_entry[port] = table_here ? i_stream : i_mbd_stream;
       if (i_stream.port == PORT_WIDTH'(port)) begin
         table_stream_hit = stream_room[port];
@@ -470,6 +465,7 @@ module sal_data_buffer
         .o_stream_ready         (stream_room[port]),
         .o_stream_room          (o_stream_room[port]),
         .i_stream               (stream_entry[port]),
+        .i_stream_pending       (stream_pending[port]),
         .o_fetch_tracker        (fetch_tracker[port]),
         .o_fetch_beat           (fetch_beat[port]),
         .i_fetch_written        (fetch_written),
@@ -477,10 +473,10 @@ module sal_data_buffer
         .i_fetch_pass_dirty     (fetch_pass_dirty),
         .o_read_request         (stream_read_request[port]),
         .i_read_grant           (reader_granted[port]),
-        .i_bank_read_data       (bank_read_data),
+        .i_bank_data            (bank_out_data),
+        .i_bank_read_busy       (bank_read_valid_r),
         .i_bank_write_valid     (bank_data_write_valid),
         .i_bank_write_tracker   (bank_write_tracker),
-        .i_bank_write_data      (bank_write_data),
         .i_bank_write_error     (bank_write_error),
         .i_bank_write_pass_dirty(bank_write_pass_dirty),
         .i_stream_final         (i_stream_final),

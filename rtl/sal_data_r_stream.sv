@@ -5,16 +5,18 @@
 module sal_data_r_stream
   import sal_pkg::*;
 #(
-    parameter int NUM_TRACKERS = 64,
-    parameter int STREAM_DEPTH = 4
+    parameter  int NUM_TRACKERS = 64,
+    parameter  int STREAM_DEPTH = 4,
+    localparam int INDEX_WIDTH  = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic             i_stream_valid,
-    output logic             o_stream_ready,
-    output logic             o_stream_room,
-    input  sal_read_stream_t i_stream,
+    input  logic                   i_stream_valid,
+    output logic                   o_stream_ready,
+    output logic                   o_stream_room,
+    input  sal_read_stream_t       i_stream,
+    input  logic             [1:0] i_stream_pending,
 
     output logic [TRACKER_WIDTH-1:0] o_fetch_tracker,
     output logic [   BEAT_WIDTH-1:0] o_fetch_beat,
@@ -24,13 +26,13 @@ module sal_data_r_stream
 
     output logic                                      o_read_request,
     input  logic                                      i_read_grant,
-    input  logic [BEATS_PER_LINE-1:0][DATA_WIDTH-1:0] i_bank_read_data,
+    input  logic [BEATS_PER_LINE-1:0][DATA_WIDTH-1:0] i_bank_data,
+    input  logic [BEATS_PER_LINE-1:0]                 i_bank_read_busy,
 
-    input logic [BEATS_PER_LINE-1:0]                    i_bank_write_valid,
-    input logic [BEATS_PER_LINE-1:0][TRACKER_WIDTH-1:0] i_bank_write_tracker,
-    input logic [BEATS_PER_LINE-1:0][   DATA_WIDTH-1:0] i_bank_write_data,
-    input logic [BEATS_PER_LINE-1:0]                    i_bank_write_error,
-    input logic [BEATS_PER_LINE-1:0]                    i_bank_write_pass_dirty,
+    input logic [BEATS_PER_LINE-1:0]                  i_bank_write_valid,
+    input logic [BEATS_PER_LINE-1:0][INDEX_WIDTH-1:0] i_bank_write_tracker,
+    input logic [BEATS_PER_LINE-1:0]                  i_bank_write_error,
+    input logic [BEATS_PER_LINE-1:0]                  i_bank_write_pass_dirty,
 
     input logic [NUM_TRACKERS-1:0] i_stream_final,
 
@@ -41,14 +43,22 @@ module sal_data_r_stream
     output sal_read_done_t o_read_done
 );
 
-  localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
   localparam int COUNT_WIDTH = $clog2(STREAM_DEPTH + 1);
 
   typedef struct packed {
-    sal_r_t                   r;
+    logic [REQ_ID_WIDTH-1:0]  id;
+    sal_read_resp_t           resp;
+    logic                     last;
     logic [TRACKER_WIDTH-1:0] tracker;
     logic                     from_tracker;
     logic                     gated;
+  } beat_meta_t;
+
+  // The data itself comes from the bank when the output register loads
+  typedef struct packed {
+    beat_meta_t            meta;
+    logic [BEAT_WIDTH-1:0] bank;
+    logic                  dataless;
   } beat_entry_t;
 
   // ==========================================================================
@@ -79,10 +89,42 @@ module sal_data_r_stream
       .o_count(stream_count)
   );
 
-  // The table picks a stream only while two slots are free, because one
-  // stream from sal_mbd may still be pushed before its own arrives. Its
-  // stream register then never waits on a full port and blocks no other port.
-  assign o_stream_room = 32'(stream_count) <= STREAM_DEPTH - 2;
+  // Credits: the table may pick a stream for this port only while the queue
+  // has room for it beside the streams already waiting in the table and
+  // sal_mbd output registers, so a table stream is never refused.
+  assign o_stream_room = 32'(stream_count) + 32'(i_stream_pending) < STREAM_DEPTH;
+
+  // ==========================================================================
+  // Output register state
+  // ==========================================================================
+
+  beat_meta_t                  out_r;
+  logic       [DATA_WIDTH-1:0] out_data_r;
+  logic                        out_valid_r;
+  logic                        out_open_r;
+  logic                        consume;
+  logic                        out_free;
+
+  assign o_r_valid = out_valid_r && out_open_r;
+  assign consume   = o_r_valid && i_r_ready;
+  assign out_free  = !out_valid_r || consume;
+
+  // ==========================================================================
+  // Read in flight and replay
+  // ==========================================================================
+
+  // One output register and no skid slot. A read that returns while the
+  // register is still held is dropped and issued again from the replay
+  // register, because the beat stays in the line until the read is done.
+  logic        inflight_valid_r;
+  beat_entry_t inflight_r;
+  logic        replay_valid_r;
+  beat_entry_t replay_r;
+  logic        load_return;
+  logic        drop;
+
+  assign load_return = inflight_valid_r && out_free;
+  assign drop        = inflight_valid_r && !out_free;
 
   // ==========================================================================
   // Fetch of the next beat
@@ -90,160 +132,135 @@ module sal_data_r_stream
 
   logic                         active_r;
   logic        [BEAT_WIDTH-1:0] next_beat_r;
-  logic        [BEAT_WIDTH-1:0] fetch_beat;
-  logic                         fetch_last;
+  logic        [BEAT_WIDTH-1:0] head_beat;
+  logic                         head_last;
   logic                         bypass_hit;
-  logic                         consume;
-  logic                         out_valid_r;
-  logic                         hold_valid_r;
-  logic                         inflight_valid_r;
-  logic                         issue_room;
-  logic                         direct_room;
   logic                         direct_load;
+  logic                         head_read;
   logic                         read_fetch;
-  logic                         fetch_done;
-  beat_entry_t                  fetch_entry;
+  logic                         head_done;
+  beat_entry_t                  head_entry;
 
-  assign fetch_beat = active_r ? next_beat_r : head.first_beat;
-  assign fetch_last = head.dataless || fetch_beat == head.last_beat;
-  assign o_fetch_tracker = head.tracker;
-  assign o_fetch_beat = fetch_beat;
+  assign head_beat = active_r ? next_beat_r : head.first_beat;
+  assign head_last = head.dataless || head_beat == head.last_beat;
 
-  assign bypass_hit = i_bank_write_valid[fetch_beat] &&
-                      i_bank_write_tracker[fetch_beat] == head.tracker;
+  assign o_fetch_tracker = replay_valid_r ? replay_r.meta.tracker : head.tracker;
+  assign o_fetch_beat = replay_valid_r ? replay_r.bank : head_beat;
 
-  // At most two beats may sit in the output stage once this cycle's read returns
-  always_comb begin
-    logic [1:0] occupied;
-    occupied    = 2'(out_valid_r) + 2'(hold_valid_r) + 2'(inflight_valid_r) - 2'(consume);
-    issue_room  = occupied <= 2'd1;
-    direct_room = issue_room && !inflight_valid_r;
-  end
+  // Snoop data is taken from the bank write only when the bank output is free
+  assign bypass_hit = i_bank_write_valid[head_beat] && !i_bank_read_busy[head_beat] &&
+      i_bank_write_tracker[head_beat] == head.tracker[INDEX_WIDTH-1:0];
 
-  assign direct_load = head_valid && direct_room && (head.dataless || bypass_hit);
-  assign o_read_request = head_valid && !head.dataless && !bypass_hit && i_fetch_written &&
-                          issue_room;
+  assign direct_load = head_valid && !replay_valid_r && !inflight_valid_r && out_free &&
+      (head.dataless || bypass_hit);
+  assign head_read = head_valid && !replay_valid_r && !head.dataless && !bypass_hit &&
+      i_fetch_written;
+  assign o_read_request = out_free && !drop && (replay_valid_r || head_read);
   assign read_fetch = o_read_request && i_read_grant;
-  assign fetch_done = direct_load || read_fetch;
-  assign head_pop = fetch_done && fetch_last;
+  assign head_done = direct_load || (read_fetch && !replay_valid_r);
+  assign head_pop = head_done && head_last;
 
   always_comb begin
     logic error;
     logic pass_dirty;
-    error = head.dataless ? 1'b0 : bypass_hit ? i_bank_write_error[fetch_beat] : i_fetch_error;
-    pass_dirty = i_fetch_pass_dirty || (bypass_hit && i_bank_write_pass_dirty[fetch_beat]);
+    error = head.dataless ? 1'b0 : bypass_hit ? i_bank_write_error[head_beat] : i_fetch_error;
+    pass_dirty = i_fetch_pass_dirty || (bypass_hit && i_bank_write_pass_dirty[head_beat]);
 
-    fetch_entry.r.id = head.id;
-    fetch_entry.r.data = head.dataless ? '0 : i_bank_write_data[fetch_beat];
-    fetch_entry.r.resp.is_shared = head.is_shared;
-    fetch_entry.r.resp.pass_dirty = head.dirty_allowed && pass_dirty;
-    fetch_entry.r.resp.resp = error ? RESP_SLVERR : head.resp;
-    fetch_entry.r.last = fetch_last;
-    fetch_entry.tracker = head.tracker;
-    fetch_entry.from_tracker = head.from_tracker;
-    fetch_entry.gated = head.from_tracker && fetch_last;
+    head_entry.meta.id = head.id;
+    head_entry.meta.resp.is_shared = head.is_shared;
+    head_entry.meta.resp.pass_dirty = head.dirty_allowed && pass_dirty;
+    head_entry.meta.resp.resp = error ? RESP_SLVERR : head.resp;
+    head_entry.meta.last = head_last;
+    head_entry.bank = head_beat;
+    head_entry.dataless = head.dataless;
+    head_entry.meta.tracker = head.tracker;
+    head_entry.meta.from_tracker = head.from_tracker;
+    head_entry.meta.gated = head.from_tracker && head_last;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r    <= 1'b0;
       next_beat_r <= '0;
-    end else if (fetch_done) begin
-      active_r    <= !fetch_last;
-      next_beat_r <= fetch_beat + 1'b1;
+    end else if (head_done) begin
+      active_r    <= !head_last;
+      next_beat_r <= head_beat + 1'b1;
     end
   end
-
-  // ==========================================================================
-  // Read in flight
-  // ==========================================================================
-
-  logic        [BEAT_WIDTH-1:0] inflight_bank_r;
-  beat_entry_t                  inflight_entry_r;
-  beat_entry_t                  returned_entry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_valid_r <= 1'b0;
+      replay_valid_r   <= 1'b0;
     end else begin
       inflight_valid_r <= read_fetch;
+      if (drop) begin
+        replay_valid_r <= 1'b1;
+      end else if (read_fetch) begin
+        replay_valid_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (read_fetch) begin
-      inflight_bank_r  <= fetch_beat;
-      inflight_entry_r <= fetch_entry;
+      inflight_r <= replay_valid_r ? replay_r : head_entry;
+    end
+    if (drop) begin
+      replay_r <= inflight_r;
     end
   end
 
-  always_comb begin
-    returned_entry        = inflight_entry_r;
-    returned_entry.r.data = i_bank_read_data[inflight_bank_r];
-  end
-
   // ==========================================================================
-  // Output register and hold slot
+  // Output register
   // ==========================================================================
 
-  beat_entry_t out_r;
-  beat_entry_t hold_r;
-  logic        out_open_r;
-  logic        push_valid;
-  beat_entry_t push_entry;
-  logic        out_load;
-  beat_entry_t out_next;
-  logic        out_valid_next;
+  logic                         out_load;
+  beat_entry_t                  out_next;
+  logic        [BEAT_WIDTH-1:0] load_bank;
+  logic                         load_dataless;
 
-  assign push_valid = direct_load || inflight_valid_r;
-  assign push_entry = inflight_valid_r ? returned_entry : fetch_entry;
-
-  assign o_r_valid  = out_valid_r && out_open_r;
-  assign o_r        = out_r.r;
-  assign consume    = o_r_valid && i_r_ready;
-  assign out_load   = !out_valid_r || consume;
-
-  always_comb begin
-    out_next       = out_r;
-    out_valid_next = out_valid_r;
-    if (out_load) begin
-      out_next       = hold_valid_r ? hold_r : push_entry;
-      out_valid_next = hold_valid_r || push_valid;
-    end
-  end
+  assign out_load      = load_return || direct_load;
+  assign out_next      = load_return ? inflight_r : head_entry;
+  assign load_bank     = out_next.bank;
+  assign load_dataless = out_next.dataless;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r  <= 1'b0;
-      hold_valid_r <= 1'b0;
-      out_open_r   <= 1'b0;
+      out_valid_r <= 1'b0;
+      out_open_r  <= 1'b0;
     end else begin
-      out_valid_r <= out_valid_next;
       if (out_load) begin
-        hold_valid_r <= hold_valid_r && push_valid;
-      end else if (push_valid) begin
-        hold_valid_r <= 1'b1;
+        out_valid_r <= 1'b1;
+      end else if (consume) begin
+        out_valid_r <= 1'b0;
       end
       // The gate opens once and stays open so that RVALID never drops
-      out_open_r <= (out_open_r && !out_load) || !out_next.gated ||
-                    i_stream_final[out_next.tracker[INDEX_WIDTH-1:0]];
+      if (out_load) begin
+        out_open_r <= !out_next.meta.gated || i_stream_final[out_next.meta.tracker[INDEX_WIDTH-1:0]];
+      end else begin
+        out_open_r <= out_open_r || !out_r.gated || i_stream_final[out_r.tracker[INDEX_WIDTH-1:0]];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (out_load) begin
-      out_r <= out_next;
-    end
-    if ((out_load && hold_valid_r) || (!out_load && push_valid)) begin
-      hold_r <= push_entry;
+      out_r      <= out_next.meta;
+      out_data_r <= load_dataless ? '0 : i_bank_data[load_bank];
     end
   end
+
+  assign o_r.id                   = out_r.id;
+  assign o_r.data                 = out_data_r;
+  assign o_r.resp                 = out_r.resp;
+  assign o_r.last                 = out_r.last;
 
   // ==========================================================================
   // Completion
   // ==========================================================================
 
-  assign o_read_done_valid        = consume && out_r.r.last;
+  assign o_read_done_valid        = consume && out_r.last;
   assign o_read_done.tracker      = out_r.tracker;
   assign o_read_done.from_tracker = out_r.from_tracker;
 
@@ -258,15 +275,14 @@ module sal_data_r_stream
   ))
   else $error("sal_data_r_stream: R changed before it was taken");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_valid_r |-> out_valid_r)
-  else $error("sal_data_r_stream: hold slot filled ahead of the output register");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(out_valid_r && hold_valid_r && !consume && push_valid))
-  else $error("sal_data_r_stream: output stage overflow");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct_load && inflight_valid_r))
-  else $error("sal_data_r_stream: two beats pushed in one cycle");
+  else $error("sal_data_r_stream: two beats loaded in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drop && read_fetch))
+  else $error("sal_data_r_stream: read issued while a beat is dropped");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !replay_valid_r)
+  else $error("sal_data_r_stream: replay register overwritten");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid && !head.dataless |-> head.first_beat <= head.last_beat)
