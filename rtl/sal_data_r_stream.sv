@@ -89,9 +89,9 @@ module sal_data_r_stream
       .o_count(stream_count)
   );
 
-  // Credits: the table may pick a stream for this port only while the queue
-  // has room for it beside the streams already waiting in the table and
-  // sal_mbd output registers, so a table stream is never refused.
+  // The table may pick a stream for this port only while the queue has room
+  // for it beside the streams still waiting in the table and sal_mbd output
+  // registers, so a table stream is never refused.
   assign o_stream_room = 32'(stream_count) + 32'(i_stream_pending) < STREAM_DEPTH;
 
   // ==========================================================================
