@@ -5,5 +5,6 @@ dv/tb/sal_tb_pkg.sv
 dv/tests/sal_test_pkg.sv
 dv/tests/sal_review_test_pkg.sv
 dv/tests/sal_model_test_pkg.sv
+dv/tests/sal_mem_test_pkg.sv
 dv/tb/sal_tb.sv
 dv/tb/sal_tb_exit.cpp

@@ -55,23 +55,27 @@ module sal_mem_port
     output sal_error_t o_error
 );
 
-  localparam int READ_ID_WIDTH = MEM_READ_IDS > 1 ? $clog2(MEM_READ_IDS) : 1;
+  // A tracker has at most one memory read outstanding, so IDs beyond the
+  // tracker count would never be used.
+  localparam int READ_IDS = MEM_READ_IDS < NUM_TRACKERS ? MEM_READ_IDS : NUM_TRACKERS;
+  localparam int READ_ID_WIDTH = READ_IDS > 1 ? $clog2(READ_IDS) : 1;
   localparam int WRITE_ID_WIDTH = MEM_WRITE_IDS > 1 ? $clog2(MEM_WRITE_IDS) : 1;
+  localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
   localparam int REQUEST_SLOTS = 4;
   localparam int WRITE_JOBS = 4;
-  localparam int W_DEPTH = 4;
+  localparam int W_DEPTH = 3;
   localparam int W_COUNT_WIDTH = $clog2(W_DEPTH + 1);
   localparam int AW_AHEAD_WIDTH = $clog2(WRITE_JOBS + 2);
 
   typedef struct packed {
-    logic [TRACKER_WIDTH-1:0] tracker;
-    logic [BEAT_WIDTH-1:0]    first_beat;
-    logic [BEAT_WIDTH-1:0]    last_beat;
-    logic                     full;
+    logic [INDEX_WIDTH-1:0] tracker;
+    logic [BEAT_WIDTH-1:0]  first_beat;
+    logic [BEAT_WIDTH-1:0]  last_beat;
+    logic                   full;
   } write_job_t;
 
   // Lowest free ID as a one-hot vector and its index
-  function automatic logic [MEM_READ_IDS-1:0] lowest_read(input logic [MEM_READ_IDS-1:0] free);
+  function automatic logic [READ_IDS-1:0] lowest_read(input logic [READ_IDS-1:0] free);
     return free & (~free + 1'b1);
   endfunction
 
@@ -79,10 +83,10 @@ module sal_mem_port
     return free & (~free + 1'b1);
   endfunction
 
-  function automatic logic [READ_ID_WIDTH-1:0] read_index(input logic [MEM_READ_IDS-1:0] onehot);
+  function automatic logic [READ_ID_WIDTH-1:0] read_index(input logic [READ_IDS-1:0] onehot);
     logic [READ_ID_WIDTH-1:0] index;
     index = '0;
-    for (int id = 0; id < MEM_READ_IDS; id++) begin
+    for (int id = 0; id < READ_IDS; id++) begin
       index |= onehot[id] ? READ_ID_WIDTH'(id) : '0;
     end
     return index;
@@ -118,7 +122,7 @@ module sal_mem_port
   logic             [MEM_WRITE_IDS-1:0]                      write_grant;
   logic             [MEM_WRITE_IDS-1:0][LINE_ADDR_WIDTH-1:1] write_line_r;
   logic             [MEM_WRITE_IDS-1:0]                      write_posted_r;
-  logic             [MEM_WRITE_IDS-1:0][  TRACKER_WIDTH-1:0] write_tracker_r;
+  logic             [MEM_WRITE_IDS-1:0][    INDEX_WIDTH-1:0] write_tracker_r;
 
   sal_mem_queue #(
       .MEM_WRITE_IDS(MEM_WRITE_IDS),
@@ -146,8 +150,8 @@ module sal_mem_port
   // ID allocation
   // ==========================================================================
 
-  logic [  MEM_READ_IDS-1:0] read_live_r;
-  logic [  MEM_READ_IDS-1:0] read_grant;
+  logic [      READ_IDS-1:0] read_live_r;
+  logic [      READ_IDS-1:0] read_grant;
   logic [ READ_ID_WIDTH-1:0] read_id;
   logic [WRITE_ID_WIDTH-1:0] write_id;
   logic                      ar_free;
@@ -212,42 +216,57 @@ module sal_mem_port
   // Read ID table and fills
   // ==========================================================================
 
-  logic       [ MEM_READ_IDS-1:0][TRACKER_WIDTH-1:0] read_tracker_r;
-  logic       [ MEM_READ_IDS-1:0][   BEAT_WIDTH-1:0] read_beat_r;
-  logic       [ MEM_READ_IDS-1:0]                    read_error_r;
-  logic                                              r_head_valid;
-  sal_mem_r_t                                        r_head;
-  logic       [READ_ID_WIDTH-1:0]                    r_id;
-  logic                                              r_error;
-  logic                                              fill_taken;
-  logic       [ MEM_READ_IDS-1:0]                    read_retire;
+  // RREADY and BREADY stay low through reset and rise on the first edge after
+  logic active_r;
 
-  sal_skid_buffer #(
-      .T(sal_mem_r_t)
-  ) u_r_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_r_valid),
-      .o_ready(o_r_ready),
-      .i_data (i_r),
-      .o_valid(r_head_valid),
-      .i_ready(i_fill_ready),
-      .o_data (r_head)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  logic       [     READ_IDS-1:0][INDEX_WIDTH-1:0] read_tracker_r;
+  logic       [     READ_IDS-1:0][ BEAT_WIDTH-1:0] read_beat_r;
+  logic       [     READ_IDS-1:0]                  read_error_r;
+  logic                                            r_head_valid;
+  sal_mem_r_t                                      r_head;
+  logic       [READ_ID_WIDTH-1:0]                  r_id;
+  logic                                            r_error;
+  logic                                            fill_taken;
+  logic       [     READ_IDS-1:0]                  read_retire;
+
+  // One register stage, so RREADY follows the line buffer's fill grant
+  assign o_r_ready = active_r && (!r_head_valid || i_fill_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_head_valid <= 1'b0;
+    end else if (o_r_ready) begin
+      r_head_valid <= i_r_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_r_ready && i_r_valid) begin
+      r_head <= i_r;
+    end
+  end
 
   assign r_id           = r_head.id[READ_ID_WIDTH-1:0];
   assign r_error        = r_head.resp != RESP_OKAY && r_head.resp != RESP_EXOKAY;
   assign fill_taken     = r_head_valid && i_fill_ready;
 
   assign o_fill_valid   = r_head_valid;
-  assign o_fill.tracker = read_tracker_r[r_id];
+  assign o_fill.tracker = TRACKER_WIDTH'(read_tracker_r[r_id]);
   assign o_fill.beat    = read_beat_r[r_id];
   assign o_fill.data    = r_head.data;
   assign o_fill.error   = r_error;
   assign o_fill.last    = r_head.last;
 
   always_comb begin
-    for (int id = 0; id < MEM_READ_IDS; id++) begin
+    for (int id = 0; id < READ_IDS; id++) begin
       read_retire[id] = fill_taken && r_head.last && r_id == READ_ID_WIDTH'(id);
     end
   end
@@ -269,13 +288,13 @@ module sal_mem_port
   end
 
   always_ff @(posedge i_clk) begin
-    for (int id = 0; id < MEM_READ_IDS; id++) begin
+    for (int id = 0; id < READ_IDS; id++) begin
       if (issue_read && read_grant[id]) begin
-        read_tracker_r[id] <= read_request.tracker;
+        read_tracker_r[id] <= read_request.tracker[INDEX_WIDTH-1:0];
       end
     end
     if (fill_taken && r_head.last) begin
-      o_read_done.tracker <= read_tracker_r[r_id];
+      o_read_done.tracker <= TRACKER_WIDTH'(read_tracker_r[r_id]);
       o_read_done.error   <= read_error_r[r_id] || r_error;
     end
   end
@@ -296,7 +315,7 @@ module sal_mem_port
   logic       [W_COUNT_WIDTH-1:0] w_count;
   logic                           w_room;
 
-  assign job_entry.tracker    = write_request.tracker;
+  assign job_entry.tracker    = write_request.tracker[INDEX_WIDTH-1:0];
   assign job_entry.first_beat = write_request.first_beat;
   assign job_entry.last_beat  = write_request.last_beat;
   assign job_entry.full       = write_request.full;
@@ -320,7 +339,7 @@ module sal_mem_port
   assign w_room          = 32'(w_count) + 32'(drain_inflight_r) < W_DEPTH;
   assign drain_beat      = drain_active_r ? drain_beat_r : job_head.first_beat;
   assign o_drain_valid   = job_valid && w_room;
-  assign o_drain.tracker = job_head.tracker;
+  assign o_drain.tracker = TRACKER_WIDTH'(job_head.tracker);
   assign o_drain.beat    = drain_beat;
   assign o_drain.full    = job_head.full;
   assign drain_taken     = o_drain_valid && i_drain_ready;
@@ -349,6 +368,9 @@ module sal_mem_port
   logic       tag_last;
   sal_mem_w_t w_entry;
   logic       w_head_valid;
+  sal_mem_w_t w_head;
+  logic       w_push;
+  logic       w_pop;
   logic       w_taken;
   logic       w_last_taken;
 
@@ -371,18 +393,25 @@ module sal_mem_port
   assign w_entry.strb = i_drain_data.strb;
   assign w_entry.last = tag_last;
 
+  // A beat that finds the FIFO empty is offered on W in the cycle it
+  // arrives and is kept only if W does not take it. Three entries then cover
+  // the two-cycle line buffer read at one beat per cycle.
+  assign o_w    = w_head_valid ? w_head : w_entry;
+  assign w_pop  = w_head_valid && w_taken;
+  assign w_push = i_drain_data_valid && !(!w_head_valid && w_taken);
+
   sal_fifo #(
       .T    (sal_mem_w_t),
       .DEPTH(W_DEPTH)
   ) u_w_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_drain_data_valid),
+      .i_valid(w_push),
       .o_ready(),
       .i_data (w_entry),
       .o_valid(w_head_valid),
-      .i_ready(w_taken),
-      .o_data (o_w),
+      .i_ready(w_pop),
+      .o_data (w_head),
       .o_count(w_count)
   );
 
@@ -392,7 +421,7 @@ module sal_mem_port
   logic                      aw_taken;
 
   assign aw_taken     = o_aw_valid && i_aw_ready;
-  assign o_w_valid    = w_head_valid && aw_ahead_r != '0;
+  assign o_w_valid    = (w_head_valid || i_drain_data_valid) && aw_ahead_r != '0;
   assign w_taken      = o_w_valid && i_w_ready;
   assign w_last_taken = w_taken && o_w.last;
 
@@ -433,7 +462,7 @@ module sal_mem_port
 
   always_ff @(posedge i_clk) begin
     if (w_last_taken) begin
-      o_write_posted.tracker <= write_tracker_r[order_id];
+      o_write_posted.tracker <= TRACKER_WIDTH'(write_tracker_r[order_id]);
       o_write_posted.error   <= 1'b0;
     end
   end
@@ -443,19 +472,9 @@ module sal_mem_port
   // ==========================================================================
 
   logic [WRITE_ID_WIDTH-1:0] b_id;
+  logic [WRITE_ID_WIDTH-1:0] b_id_r;
   logic                      b_error;
   logic                      b_taken;
-
-  logic                      active_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= 1'b0;
-    end else begin
-      active_r <= 1'b1;
-    end
-  end
-
 
   assign o_b_ready = active_r;
   assign b_taken   = i_b_valid && active_r;
@@ -485,25 +504,29 @@ module sal_mem_port
       if (issue_write && write_grant[id]) begin
         write_posted_r[id]  <= write_request.posted;
         write_line_r[id]    <= write_request.line[LINE_ADDR_WIDTH-1:1];
-        write_tracker_r[id] <= write_request.tracker;
+        write_tracker_r[id] <= write_request.tracker[INDEX_WIDTH-1:0];
       end
     end
     if (b_taken) begin
-      o_write_done.tracker <= write_tracker_r[b_id];
+      o_write_done.tracker <= TRACKER_WIDTH'(write_tracker_r[b_id]);
       o_write_done.error   <= b_error;
     end
   end
 
   // Posted data is written on the home's own behalf, so no requester port or
-  // opcode applies. The memory port number goes in the port field instead.
+  // opcode applies, and the memory port number goes in the port field. The
+  // line is read from the table in the cycle after the B, which is before a
+  // new write can take the freed ID and overwrite it.
   always_ff @(posedge i_clk) begin
     if (b_taken) begin
-      o_error.kind   <= ERR_POSTED_WRITE;
-      o_error.port   <= PORT_WIDTH'(PORT_INDEX);
-      o_error.opcode <= sal_opcode_e'('0);
-      o_error.addr   <= {write_line_r[b_id], 1'(PORT_INDEX), LINE_OFFSET_WIDTH'(0)};
+      b_id_r <= b_id;
     end
   end
+
+  assign o_error.kind   = ERR_POSTED_WRITE;
+  assign o_error.port   = PORT_WIDTH'(PORT_INDEX);
+  assign o_error.opcode = sal_opcode_e'('0);
+  assign o_error.addr   = {write_line_r[b_id_r], 1'(PORT_INDEX), LINE_OFFSET_WIDTH'(0)};
 
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -557,7 +580,7 @@ module sal_mem_port
   else $error("sal_mem_port %0d: drain changed before it was taken", PORT_INDEX);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_head_valid |-> read_live_r[r_id] && 32'(r_head.id) < MEM_READ_IDS)
+    r_head_valid |-> read_live_r[r_id] && 32'(r_head.id) < READ_IDS)
   else
     $error("sal_mem_port %0d: R beat for ID %0d with no read outstanding", PORT_INDEX, r_head.id);
 
@@ -575,7 +598,7 @@ module sal_mem_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_taken |-> order_valid)
   else $error("sal_mem_port %0d: W beat with no write in order", PORT_INDEX);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_data_valid |-> 32'(w_count) < W_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> 32'(w_count) < W_DEPTH)
   else $error("sal_mem_port %0d: W FIFO overflow", PORT_INDEX);
 
   // Same-line order: a live write never shares its line with another live write

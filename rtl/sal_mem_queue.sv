@@ -29,8 +29,19 @@ module sal_mem_queue
     output sal_mem_request_t o_write
 );
 
+  localparam int WRITE_ID_WIDTH = MEM_WRITE_IDS > 1 ? $clog2(MEM_WRITE_IDS) : 1;
+
   // Line bit 0 is the port's own interleave bit, so it is never compared
   typedef logic [LINE_ADDR_WIDTH-1:1] port_line_t;
+
+  function automatic logic [WRITE_ID_WIDTH-1:0] write_index(input logic [MEM_WRITE_IDS-1:0] onehot);
+    logic [WRITE_ID_WIDTH-1:0] index;
+    index = '0;
+    for (int id = 0; id < MEM_WRITE_IDS; id++) begin
+      index |= onehot[id] ? WRITE_ID_WIDTH'(id) : '0;
+    end
+    return index;
+  endfunction
 
   function automatic sal_mem_request_t select_slot(input logic [SLOTS-1:0] select,
                                                    input sal_mem_request_t [SLOTS-1:0] slots);
@@ -46,25 +57,26 @@ module sal_mem_queue
   // Slots
   // ==========================================================================
 
-  logic             [SLOTS-1:0]                    slot_valid_r;
-  sal_mem_request_t [SLOTS-1:0]                    slot_r;
-  logic             [SLOTS-1:0][MEM_WRITE_IDS-1:0] write_wait_r;
-  logic             [SLOTS-1:0][        SLOTS-1:0] line_wait_r;
-  logic             [SLOTS-1:0]                    slot_ready;
-  logic             [SLOTS-1:0]                    read_request;
-  logic             [SLOTS-1:0]                    write_request;
-  logic             [SLOTS-1:0]                    read_oldest;
-  logic             [SLOTS-1:0]                    write_oldest;
-  logic             [SLOTS-1:0]                    free_slot;
-  logic             [SLOTS-1:0]                    push_slot;
-  logic             [SLOTS-1:0]                    issued_slots;
-  logic                                            push;
+  logic             [SLOTS-1:0]                     slot_valid_r;
+  sal_mem_request_t [SLOTS-1:0]                     slot_r;
+  logic             [SLOTS-1:0]                     write_wait_r;
+  logic             [SLOTS-1:0][WRITE_ID_WIDTH-1:0] write_wait_id_r;
+  logic             [SLOTS-1:0][         SLOTS-1:0] line_wait_r;
+  logic             [SLOTS-1:0]                     slot_ready;
+  logic             [SLOTS-1:0]                     read_request;
+  logic             [SLOTS-1:0]                     write_request;
+  logic             [SLOTS-1:0]                     read_oldest;
+  logic             [SLOTS-1:0]                     write_oldest;
+  logic             [SLOTS-1:0]                     free_slot;
+  logic             [SLOTS-1:0]                     push_slot;
+  logic             [SLOTS-1:0]                     issued_slots;
+  logic                                             push;
 
   // A slot waits for the B of every earlier write to its line and for every
   // older slot of its line, so one line leaves in arrival order.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_ready[slot] = slot_valid_r[slot] && write_wait_r[slot] == '0 && line_wait_r[slot] == '0;
+      slot_ready[slot] = slot_valid_r[slot] && !write_wait_r[slot] && line_wait_r[slot] == '0;
       read_request[slot] = slot_ready[slot] && !slot_r[slot].is_write;
       write_request[slot] = slot_ready[slot] && slot_r[slot].is_write;
     end
@@ -155,32 +167,52 @@ module sal_mem_queue
   // Slot update
   // ==========================================================================
 
-  logic [MEM_WRITE_IDS-1:0] input_write_wait;
+  logic [WRITE_ID_WIDTH-1:0] grant_id;
+  logic [WRITE_ID_WIDTH-1:0] input_hit_id;
+  logic                      input_after_issue;
+  logic                      input_write_wait;
+  logic [WRITE_ID_WIDTH-1:0] input_write_wait_id;
+  logic [         SLOTS-1:0] slot_after_issue;
 
+  // Two live writes never share a line, so a slot waits for one write at most.
   // A request that arrives as an older write of its line leaves takes that
-  // write's ID into its wait set, since the slot it matched is gone.
-  assign input_write_wait = (input_write_hit & ~i_write_retire) |
-                            ((issue_write_slot && (input_slot_hit & write_oldest) != '0) ?
-                             i_write_grant : '0);
+  // write's new ID, since the slot it matched is gone.
+  assign grant_id = write_index(i_write_grant);
+  assign input_hit_id = write_index(input_write_hit);
+  assign input_after_issue = issue_write_slot && (input_slot_hit & write_oldest) != '0;
+  assign input_write_wait    = input_after_issue ||
+                               (input_write_hit != '0 && !i_write_retire[input_hit_id]);
+  assign input_write_wait_id = input_after_issue ? grant_id : input_hit_id;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_after_issue[slot] = issue_write_slot && (line_wait_r[slot] & write_oldest) != '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_valid_r <= '0;
-      write_wait_r <= '0;
-      line_wait_r  <= '0;
+      slot_valid_r    <= '0;
+      write_wait_r    <= '0;
+      write_wait_id_r <= '0;
+      line_wait_r     <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (push && push_slot[slot]) begin
-          slot_valid_r[slot] <= 1'b1;
-          write_wait_r[slot] <= input_write_wait;
-          line_wait_r[slot]  <= input_slot_hit & ~issued_slots;
+          slot_valid_r[slot]    <= 1'b1;
+          write_wait_r[slot]    <= input_write_wait;
+          write_wait_id_r[slot] <= input_write_wait_id;
+          line_wait_r[slot]     <= input_slot_hit & ~issued_slots;
         end else begin
           if (issued_slots[slot]) begin
             slot_valid_r[slot] <= 1'b0;
           end
-          write_wait_r[slot] <= (write_wait_r[slot] & ~i_write_retire) |
-                                ((issue_write_slot && (line_wait_r[slot] & write_oldest) != '0) ?
-                                 i_write_grant : '0);
+          if (slot_after_issue[slot]) begin
+            write_wait_r[slot]    <= 1'b1;
+            write_wait_id_r[slot] <= grant_id;
+          end else if (i_write_retire[write_wait_id_r[slot]]) begin
+            write_wait_r[slot] <= 1'b0;
+          end
           line_wait_r[slot] <= line_wait_r[slot] & ~issued_slots;
         end
       end
@@ -264,6 +296,19 @@ module sal_mem_queue
     o_issue_read && o_issue_write |-> o_read.line != o_write.line)
   else $error("sal_mem_queue %0d: read and write of one line issued together", PORT_INDEX);
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(input_write_hit))
+  else $error("sal_mem_queue %0d: two live writes on one line", PORT_INDEX);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(input_after_issue && input_write_hit != '0))
+  else $error("sal_mem_queue %0d: request waits for two writes", PORT_INDEX);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_wait_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_after_issue[slot] |-> !write_wait_r[slot])
+    else $error("sal_mem_queue %0d: slot %0d waits for two writes", PORT_INDEX, slot);
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_write_retire))
   else $error("sal_mem_queue %0d: more than one write retired in a cycle", PORT_INDEX);
 
@@ -278,7 +323,7 @@ module sal_mem_queue
     else $error("sal_mem_queue %0d: slot %0d waits on an empty slot", PORT_INDEX, slot);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_valid_r[slot] |-> (write_wait_r[slot] & ~i_write_live) == '0)
+      slot_valid_r[slot] && write_wait_r[slot] |-> i_write_live[write_wait_id_r[slot]])
     else $error("sal_mem_queue %0d: slot %0d waits on a write that is not live", PORT_INDEX, slot);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

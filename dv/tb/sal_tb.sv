@@ -277,6 +277,7 @@ module sal_tb;
       bit found;
       sal_review_test_pkg::run_review_test(test_name, env, found);
       if (!found) sal_model_test_pkg::run_model_test(test_name, env, found);
+      if (!found) sal_mem_test_pkg::run_mem_test(test_name, env, found);
       if (!found) sal_test_pkg::run_test(test_name, env);
     end
   end
