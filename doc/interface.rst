@@ -790,6 +790,8 @@ On the memory ports a read is always a whole line, address
 {line, first beat, 4'b0}, len last beat minus first beat, size 4, INCR, and
 carries strobes. Each port uses read IDs 0 to ``MEM_READ_IDS`` - 1 and write
 IDs 0 to ``MEM_WRITE_IDS`` - 1, and never reuses an ID before its response.
+A request has at most one memory read outstanding, so read IDs from
+``NUM_TRACKERS`` upward are never used.
 As AXI4 allows, memory may return different IDs out of order and may
 interleave their read beats. Any response other than OKAY is an error.
 
