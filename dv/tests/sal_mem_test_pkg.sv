@@ -134,7 +134,6 @@ package sal_mem_test_pkg;
     env.memory.write_error_lines[line] = 1'b1;
     post_dirty_line(env, line, dirty);
     env.wait_idle();
-    dump_error_registers(env);
 
     addr = {line, 6'h0};
     info = {21'h0, 3'(line[0]), ERR_POSTED_WRITE, 4'h1};
