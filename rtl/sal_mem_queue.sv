@@ -86,25 +86,20 @@ module sal_mem_queue
   assign push_slot       = free_slot & (~free_slot + 1'b1);
   assign o_request_ready = free_slot != '0;
 
+  // One age order serves both picks
+  /* verilator lint_off PINCONNECTEMPTY */
   sal_age_matrix #(
-      .N(SLOTS)
-  ) u_read_age (
+      .N       (SLOTS),
+      .REQUESTS(2)
+  ) u_age (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_allocate(push ? push_slot : '0),
-      .i_request (read_request),
-      .o_oldest  (read_oldest)
+      .i_request ({write_request, read_request}),
+      .o_oldest  ({write_oldest, read_oldest}),
+      .o_older   ()
   );
-
-  sal_age_matrix #(
-      .N(SLOTS)
-  ) u_write_age (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_allocate(push ? push_slot : '0),
-      .i_request (write_request),
-      .o_oldest  (write_oldest)
-  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Incoming request
