@@ -493,6 +493,7 @@ module sal_ingress
       mbd_r.id       <= winner_request.id;
       mbd_r.opcode   <= winner_request.opcode;
       mbd_r.addr     <= winner_request.addr;
+      mbd_r.len      <= winner_request.len;
     end
   end
 

@@ -172,6 +172,7 @@ module sal_mbd
   logic                    error_response_write_r;
   logic [  PORT_WIDTH-1:0] error_response_port_r;
   logic [REQ_ID_WIDTH-1:0] error_response_id_r;
+  logic [             7:0] error_response_len_r;
   logic                    error_response_taken;
   logic                    unexpected_complete;
 
@@ -192,6 +193,7 @@ module sal_mbd
       error_response_write_r <= request_r.is_write;
       error_response_port_r  <= request_r.port;
       error_response_id_r    <= request_r.id;
+      error_response_len_r   <= request_r.len;
     end
   end
 
@@ -369,13 +371,17 @@ module sal_mbd
       .o_grant_valid(stream_grant_valid)
   );
 
-  // One dataless beat, never gated by a tracker
+  // Dataless and never gated by a tracker. A refused read gets one beat for
+  // each beat it asked for, every other response one beat.
   always_comb begin
     stream_nxt          = '0;
     stream_nxt.port     = stream_port[stream_grant_index];
     stream_nxt.id       = stream_id[stream_grant_index];
     stream_nxt.dataless = 1'b1;
     stream_nxt.resp     = stream_error[stream_grant_index] ? RESP_SLVERR : RESP_OKAY;
+    if (stream_grant[STREAM_ERROR]) begin
+      stream_nxt.dataless_len = error_response_len_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin

@@ -282,6 +282,7 @@ package sal_pkg;
     logic [REQ_ID_WIDTH-1:0] id;
     sal_opcode_e             opcode;
     logic [ADDR_WIDTH-1:0]   addr;
+    logic [7:0]              len;
   } sal_mbd_request_t;
 
   // ==========================================================================
