@@ -41,8 +41,8 @@ The features below are built and exercised by the tests that `make test` runs.
 | Snoop engine with eight snoops in flight per cluster and CD bypass to R | Built and tested |
 | Line data buffer with masked merges | Built; merges tested with WriteUnique over SharedDirty |
 | Two AXI4 memory ports with same-line write-before-read ordering | Built and tested |
-| Barriers, DVM forwarding and DVM Sync collection | Built; DVM Syncs tested with a draining cluster and from two clusters at once, a second outstanding barrier tested |
-| APB register file, drain and broadcast mode | Built; ID, error log and drain tested, a mode switch under traffic not yet tested |
+| Barriers, DVM forwarding and DVM Sync collection | Built and tested, with random DVM traffic from all four clusters across a drain |
+| APB register file, drain and broadcast mode | Built and tested, with mode switches under traffic |
 
 ## Use
 
@@ -110,7 +110,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
 | Mutant run time | A mutant build took 45 minutes on a shared machine under heavy load. The time of `make mutants` on an idle machine has not been measured. |
 | Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
-| Barriers, DVM messages, broadcast mode switched under traffic | Built but tested at the top level only by the random all-opcode traffic, the drain and concurrent-Sync tests and the second-barrier test. |
 | Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
 | Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
 | Memory port queue | Requests enter each memory port in order, so a request waiting for a same-line B or a free ID holds unrelated requests behind it. |
