@@ -89,7 +89,8 @@ make target and the test that measured it.
 | Message model, states and run time | 6,611,500, 132 s | 300 s | `make model` |
 | Pipeline model, states and run time | 2,021,877, 59 s | 300 s | `make model` |
 | Mutants of sal_mbd and sal_regs, killed, proved or waived | 3 killed, 2 waived of 5 | every row | `make mutants` |
-| One mutant, build and test run, on a shared machine under heavy load | 2,700 s build (about 400 s of CPU), 3 to 9 s run | reported | `make mutants` |
+| One mutant, build and test run, lightly loaded machine | 128 to 166 s build, 1 to 3 s run | reported | `make mutants` |
+| All five rows, one row at a time | 7 min 20 s | 15 min | `make mutants JOBS=1` |
 
 Cells per unit at layout size (`make synth SIZE=layout`): line data buffer
 68,633, tracker table 38,859, two memory ports 27,888, ingress 25,793, snoop
@@ -108,7 +109,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | No layout, full-size synthesis, proofs or coverage | `make pnr`, `make formal` and coverage are not yet built. `make synth SIZE=full` has not been run. |
 | Mutants of the other units not drawn | Only the five rows of sal_mbd and sal_regs are in the table. The other units' 25 rows are drawn once their rewrites land. |
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
-| Mutant run time | A mutant build took 45 minutes on a shared machine under heavy load. The time of `make mutants` on an idle machine has not been measured. |
+| Mutant run time | Each row needs its own testbench build. On a machine shared with other heavy builds one mutant took 45 minutes, against under 3 minutes when lightly loaded. |
 | Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
 | Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
 | Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
