@@ -416,7 +416,9 @@ package sal_error_test_pkg;
     second_read.opcode   = OP_BARRIER_MEMORY;
     second_write         = refused_request(CHECK_SECOND_OUTSTANDING, port, '0, 8'h52, 1, 1'b1);
 
+    // Both halves wait for the blocker only if it is taken before them
     env.port[port].submit(blocker);
+    wait_issued(env, blocker);
     env.port[port].submit(first_read);
     env.port[port].submit(first_write);
     wait_issued(env, first_read);

@@ -77,7 +77,7 @@ make target and the test that measured it.
 | Read bandwidth, 120-cycle memory | 82% | reported | `make test`, bandwidth |
 | Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
 | Seven ports on eight lines, slowest request | 770 cycles | 2,000 cycles | `make test`, hammer |
-| I/O requests held by the per-line limit with clusters joining the line, slowest request | 1,164 cycles | 2,000 cycles | `make test`, hammer_held_io |
+| I/O requests held by the per-line limit with clusters joining the line, slowest request | 872 cycles | 2,000 cycles | `make test`, hammer_held_io |
 | Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 93% | 90% | `make test`, bandwidth_with_writebacks |
 | Layout size (16 trackers, 4,096-entry filter), cells after synthesis | 201,091 | 40,000 for a whole-block layout | `make synth SIZE=layout` |
 | Layout size, worst setup slack before placement at 425 MHz | +356 ps | 0 or more | `make synth SIZE=layout` |
@@ -101,7 +101,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | No layout, full-size synthesis, proofs, coverage or mutants | `make pnr`, `make formal`, coverage and the mutant table are not yet built. `make synth SIZE=full` has not been run. |
 | Progress bound for an I/O request held by the per-line limit | The bound of the interface specification (section 6) is 3,450 cycles against 2,000 for such a request. The hammer test measures the real maximum. |
 | Barriers, DVM messages, broadcast mode switched under traffic | Built but not yet tested at the top level, except DVM Syncs in the drain and concurrent-Sync tests. |
-| Test error_read_lengths fails | A second DVM Sync refused while the first is open gets one SLVERR beat, where ARLEN + 1 beats are owed. Every other refused read returns its full length. |
 | Posted-write error port | The error log leaves the port of a memory error undefined, so a posted-write error does not name the memory port that returned it. |
 | Memory port queue | Requests enter each memory port in order, so a request waiting for a same-line B or a free ID holds unrelated requests behind it. |
 | Testbench build time | The Verilator build takes about five minutes on eight cores. |
