@@ -88,7 +88,7 @@ make target and the test that measured it.
 | Read bandwidth, 120-cycle memory | 82% | reported | `make test`, bandwidth |
 | Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
 | Seven ports on eight lines, slowest request | 770 cycles | 2,000 cycles | `make test`, hammer |
-| I/O requests held by the per-line limit with clusters joining the line, slowest request | 1,164 cycles | 2,000 cycles | `make test`, hammer_held_io |
+| I/O requests held by the per-line limit with clusters joining the line, slowest request | 872 cycles | 2,000 cycles | `make test`, hammer_held_io |
 | Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 93% | 90% | `make test`, bandwidth_with_writebacks |
 | Seven ports on eight lines, slowest request, broadcast mode | 852 cycles | reported | `make test`, hammer_broadcast |
 | Layout size (16 trackers, 4,096-entry filter), cells after synthesis | 201,091 | 40,000 for a whole-block layout | `make synth SIZE=layout` |
@@ -123,5 +123,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Test dvm_sync_concurrent fails | When two clusters issue DVM Syncs back to back, a cluster's new Sync sent right after its CR to the previous DVM Complete gets SLVERR as a second outstanding Sync. |
 | Error responses | A refused read gets one dataless SLVERR beat whatever its length. The B of a refused write does not wait for its W beats to drain. A snoop error from a responder that returned no data does not reach RRESP of a data read. |
 | Error log fields | Snoop errors and posted-write errors are logged without address and opcode (posted-write errors also without port). |
+| Posted-write error port | The error log leaves the port of a memory error undefined, so a posted-write error does not name the memory port that returned it. |
 | Memory port queue | Requests enter each memory port in order, so a request waiting for a same-line B or a free ID holds unrelated requests behind it. |
 | Testbench build time | The Verilator build takes about five minutes on eight cores. |
