@@ -229,4 +229,66 @@ faults found. Each fix is a decided rule of the interface specification.
        a request held by R6 keeps its place, and rule R7 keeps each port to
        one request at the ingress. The bound then holds for every request
        (sections 5.2 and 6.1 to 6.3).
-     - io_line_limit and hammer (make test).
+     - io_line_limit, hammer and hammer_held_io (make test).
+
+3 Review of the progress rules
+==============================
+
+Rules R6 and R7 and the bound of section 6.2 were reviewed by a reviewer who
+had only the requirements and the specification. The terms of Tables 27 and 28
+were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
+
+.. list-table:: Table 3. Faults found in the review of the progress rules
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR19
+     - IO0 has a request held by rule R6 on line A. Rule R7 keeps AR and AW
+       READY of IO0 low, so a later request of IO0 to line B waits before
+       its handshake for as long as the held request waits. The bound counts
+       from the handshake and leaves that wait out.
+     - High
+     - None yet. The held request must stop blocking its port, or the bound
+       must be counted from VALID. Listed as a known issue.
+     - None yet. hammer_held_io measures from the handshake.
+   * - DR20
+     - C0 sends ReadUnique to line B. C1 returns data at once and C2 answers
+       39 cycles after its AC. Beats 0 to 2 go out and the last beat waits
+       for collation, so the R channel of C0 is held for about 37 cycles and
+       a ReadShared of C0 to line A, with its data ready, waits behind it.
+       The term 4 x O allows four cycles a response, and the bound becomes
+       about 2,290 cycles.
+     - High
+     - None yet. A response could start only once its snoops are collated,
+       unless the R channel is idle. Listed as a known issue.
+     - None yet.
+   * - DR21
+     - IO0 has a write queued on line A and a second request held by rule
+       R6. A ReadShared of C0 to line A waits at the ingress behind it, and
+       rule R7 keeps AR READY of C0 low, so C0 cannot send the DVM Complete
+       that the Sync of C1 waits for.
+     - Medium
+     - None yet. DVM Complete could be taken while a request of the port is
+       held. Listed as a known issue.
+     - None yet.
+   * - DR22
+     - A victim placed ahead of a queued request, a writeback that passes a
+       request waiting for a tracker, and a head waiting for the response of
+       a same-ID predecessor on another line each add time that ``S`` does
+       not count.
+     - Low
+     - The bound is claimed under the conditions of section 6.3, which have
+       none of these cases.
+     - hammer (make test).
+   * - DR23
+     - A request refused with SLVERR is neither admitted nor passed to the
+       barrier and DVM unit, so rule R7 as written never releases its port.
+     - Low
+     - Rule R7 now states that a refused request is admitted to a tracker
+       for its error response, which releases the port.
+     - error_read_lengths and error_write_drain (make test).

@@ -94,7 +94,7 @@ in the three configurations built from the same design.
      - Writeback trackers while an older request waits (rule R4)
      - 6
      - 6
-     - 6
+     - 1
    * - ``IO_LINE_LIMIT``
      - Requests per I/O port in one line queue (rule R6)
      - 1
@@ -1454,12 +1454,13 @@ on one hot line.
 
 **Rule R7.** Each requester port holds at most one address request at the
 ingress. AR and AW READY of a port stay low from a handshake until that
-request has been admitted or passed to the barrier and DVM unit, and while
-AR and AW are both valid the two channels are served in turn. AW READY is
-also low while four accepted writes of the port still wait for W beats, so an
-accepted write never waits for room to route its W data. Without this rule,
-requests accepted behind a request held by rule R6 would add its wait to
-their own.
+request has been admitted or passed to the barrier and DVM unit. A refused
+request is admitted like any other and takes a tracker for its error
+response, so it releases the port too. While AR and AW are both valid the
+two channels are served in turn. AW READY is also low while four accepted
+writes of the port still wait for W beats, so an accepted write never waits
+for room to route its W data. Without this rule, requests accepted behind a
+request held by rule R6 would add its wait to their own.
 
 6.2 Bound
 ---------

@@ -368,6 +368,13 @@ as concurrent SVA in every test, with these exceptions:
   ``clear_ends`` and ``reset_quiet`` belong to the proof harness, which has
   the abstract caches. The testbench cluster models check the same rules on
   their own caches, and the testbench checks the reset outputs.
+* ``rule_rack``, ``rule_wack``, ``rule_cr`` and ``rule_cd`` check requester
+  rules, not the design. The error tests send stray acknowledges, CR and CD
+  on purpose to reach their rows of the error table, so the bind leaves these
+  four out (parameter ``CHECK_RULES``).
+* ``p2_r_beats`` counts the beats of an OKAY response only. A refused read
+  returns ARLEN + 1 error beats, up to 256, and the reference model of the
+  testbench checks that count.
 
 The monitor in simulation watches the first 64 lines requested after each
 reset, because it cannot hold state for every address. A line is watched

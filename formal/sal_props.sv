@@ -20,7 +20,8 @@ module sal_props
     parameter int                                        ACK_DEPTH        = 64,
     parameter int                                        COMPLETION_BOUND = 0,
     parameter int                                        PROGRESS_BOUND   = 0,
-    parameter int                                        STAMP_WIDTH      = 32
+    parameter int                                        STAMP_WIDTH      = 32,
+    parameter bit                                        CHECK_RULES      = 1'b1
 ) (
     // The ports mirror sal_home_node, and some of them are not observed
     /* verilator lint_off UNUSEDSIGNAL */
@@ -936,10 +937,13 @@ module sal_props
       r_continues[p]  = r_valid[p] && r_burst_r[p];
       r_same_burst[p] = r_group[p] == r_group_r[p];
       r_checked[p]    = r_handshake[p] && r_known[p];
-      if (r[p].last) begin
+      // A refused read returns ARLEN + 1 error beats, up to 256, which the
+      // testbench's reference model counts, so an error beat ends no check here
+      if (r[p].resp.resp == RESP_SLVERR) begin
+        r_beats_ok[p] = 1'b1;
+      end else if (r[p].last) begin
         r_beats_ok[p] = beats == r_head[p].beats ||
-                        (r_head[p].opcode == OP_CLEAN_UNIQUE && beats == 3'd4) ||
-                        (r[p].resp.resp == RESP_SLVERR && beats == 3'd1);
+                        (r_head[p].opcode == OP_CLEAN_UNIQUE && beats == 3'd4);
       end else begin
         r_beats_ok[p] = beats < r_head[p].beats ||
                         (r_head[p].opcode == OP_CLEAN_UNIQUE && beats < 3'd4);
@@ -1231,14 +1235,16 @@ module sal_props
     assert property (@(posedge i_clk) disable iff (!i_rst_n) snoop_issue[c] |-> snoop_same_op[c]);
     p3_clean_unique :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) clean_unique_dataless[c] |-> clean_unique_holds[c]);
-    rule_rack :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cluster_rack[c] |-> rack_known[c]);
-    rule_wack :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cluster_wack[c] |-> wack_known[c]);
-    rule_cr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cr_handshake[c] |-> cr_known[c]);
-    rule_cd :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cd_handshake[c] |-> cd_known[c]);
+    if (CHECK_RULES) begin : g_rules
+      rule_rack :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cluster_rack[c] |-> rack_known[c]);
+      rule_wack :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cluster_wack[c] |-> wack_known[c]);
+      rule_cr :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) cr_handshake[c] |-> cr_known[c]);
+      rule_cd :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) cd_handshake[c] |-> cd_known[c]);
+    end
     rule_snoop_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) snoop_limit[c]);
     monitor_ack_depth :

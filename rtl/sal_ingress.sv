@@ -228,7 +228,9 @@ module sal_ingress
 
   // A port takes a new AR or AW only once its last one has left the buffer,
   // and AW also needs room for its W job so that it never waits for one
-  // later. The two channels take turns when both are valid.
+  // later. The turn only decides between two valid channels, so a channel
+  // valid alone is taken at once. This makes READY follow the other channel's
+  // VALID in the same cycle, which costs a few gates after the input delay.
   logic [NUM_PORTS-1:0] aw_turn_r;
 
   always_ff @(posedge i_clk) begin
@@ -240,8 +242,6 @@ module sal_ingress
           aw_turn_r[port] <= 1'b1;
         end else if (push[2*port+1]) begin
           aw_turn_r[port] <= 1'b0;
-        end else if (channel_in_valid[2*port] != channel_in_valid[2*port+1]) begin
-          aw_turn_r[port] <= channel_in_valid[2*port+1];
         end
       end
     end
@@ -249,10 +249,13 @@ module sal_ingress
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      channel_open[2*port] = i_enable && !head_valid[2*port] && !head_valid[2*port+1] &&
-          !aw_turn_r[port];
-      channel_open[2*port+1] = i_enable && !head_valid[2*port] && !head_valid[2*port+1] &&
-          aw_turn_r[port] && w_job_room[port];
+      logic port_free;
+      logic aw_can;
+      port_free = i_enable && !head_valid[2*port] && !head_valid[2*port+1];
+      aw_can = channel_in_valid[2*port+1] && w_job_room[port];
+      channel_open[2*port] = port_free && (!aw_can || !aw_turn_r[port]);
+      channel_open[2*port+1] = port_free && w_job_room[port] &&
+          (!channel_in_valid[2*port] || aw_turn_r[port]);
     end
   end
 

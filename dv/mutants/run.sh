@@ -34,6 +34,7 @@ apply_row() {
   mkdir -p "$tree"
   cp -r rtl "$tree/rtl"
   ln -s "$root/dv" "$tree/dv"
+  ln -s "$root/formal" "$tree/formal"
   ln -s "$root/rtl" "$tree/gold"
 
   # The row's line is found by its text, nearest its recorded number

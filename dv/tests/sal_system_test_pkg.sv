@@ -1252,14 +1252,15 @@ package sal_system_test_pkg;
     late.delete();
     env.reset_assert(12);
     early.push_back(env.cluster[3].make_request(OP_READ_SHARED, 34'h0_A507));
-    early.push_back(env.io[2].make_request(OP_READ_ONCE, 34'h0_A508));
     foreach (early[index]) env.port[early[index].port].submit(early[index]);
     env.reset_release();
     env.wait_edges(1);
     ready_edge = env.reset_release_edge + clear_cycles;
     expect_reset_values(env, "during the clear after a reset in mid-traffic");
     if (apb_vif.irq !== 1'b0) tb_fail("o_interrupt is not low after a reset in mid-traffic");
-    late.push_back(env.cluster[3].make_request(OP_WRITE_UNIQUE, 34'h0_A509));
+    // Rule R7 holds a port's AW while its AR waits for admission, so the
+    // request valid from the first cycle after the clear has a port of its own
+    late.push_back(env.io[2].make_request(OP_WRITE_UNIQUE, 34'h0_A509));
     present_at(env, ready_edge, late);
     foreach (early[index]) env.wait_acked(early[index]);
     env.wait_acked(late[0]);
