@@ -738,11 +738,10 @@ module sal_tracker_entry
     end
   end
 
-  // Request fields need no reset
+  // Request fields need no reset. The allocation fields are zero unless this
+  // tracker is allocated, so they are ORed with the held value.
   always_ff @(posedge i_clk) begin
-    if (i_allocate) begin
-      info_r <= i_allocate_info;
-    end
+    info_r <= i_allocate_info | (info_r & {$bits(sal_tracker_info_t) {!i_allocate}});
   end
 
   // Place of the response in its cluster's acknowledge order

@@ -34,12 +34,13 @@ module sal_tracker_issue
     input sal_mem_request_t [NUM_TRACKERS-1:0] i_entry_mem,
 
     // Scheduler picks
-    input logic [  NUM_BANKS-1:0]                    i_filter_pick_valid,
-    input logic [  NUM_BANKS-1:0][TRACKER_WIDTH-1:0] i_filter_pick,
-    input logic                                      i_snoop_pick_valid,
-    input logic [INDEX_WIDTH-1:0]                    i_snoop_pick,
-    input logic [  NUM_BANKS-1:0]                    i_mem_pick_valid,
-    input logic [  NUM_BANKS-1:0][TRACKER_WIDTH-1:0] i_mem_pick,
+    input logic [   NUM_BANKS-1:0]                    i_filter_pick_valid,
+    input logic [   NUM_BANKS-1:0][TRACKER_WIDTH-1:0] i_filter_pick,
+    input logic [   NUM_BANKS-1:0][ NUM_TRACKERS-1:0] i_filter_grant,
+    input logic                                       i_snoop_pick_valid,
+    input logic [NUM_TRACKERS-1:0]                    i_snoop_grant,
+    input logic [   NUM_BANKS-1:0]                    i_mem_pick_valid,
+    input logic [   NUM_BANKS-1:0][ NUM_TRACKERS-1:0] i_mem_grant,
 
     // Snoop filter
     output logic             [NUM_BANKS-1:0] o_sf_request_valid,
@@ -171,13 +172,27 @@ module sal_tracker_issue
     end
   end
 
+  // Field selects are AND-OR over the one-hot grants, which is shorter and
+  // smaller than a mux tree on the encoded index
+  sal_tracker_info_t [NUM_BANKS-1:0] filter_info;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      filter_info[bank] = '0;
+      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+        filter_info[bank] = filter_info[bank] |
+            (i_info[entry] & {$bits(sal_tracker_info_t) {i_filter_grant[bank][entry]}});
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (filter_load[bank]) begin
         filter_out_r[bank].tracker <= i_filter_pick[bank];
-        filter_out_r[bank].line    <= i_info[i_filter_pick[bank][INDEX_WIDTH-1:0]].line;
-        filter_out_r[bank].opcode  <= i_info[i_filter_pick[bank][INDEX_WIDTH-1:0]].opcode;
-        filter_out_r[bank].port    <= i_info[i_filter_pick[bank][INDEX_WIDTH-1:0]].port;
+        filter_out_r[bank].line    <= filter_info[bank].line;
+        filter_out_r[bank].opcode  <= filter_info[bank].opcode;
+        filter_out_r[bank].port    <= filter_info[bank].port;
       end
       if (filter_accept[bank]) begin
         accepted_real_r[bank]    <= filter_out_valid_r[bank] || i_admit_fire;
@@ -207,7 +222,17 @@ module sal_tracker_issue
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      response_info[bank] = i_info[i_sf_response[bank].tracker[INDEX_WIDTH-1:0]];
+      response_info[bank] = '0;
+      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+        response_info[bank] = response_info[bank] | (
+            i_info[entry] & {$bits(sal_tracker_info_t) {
+                             i_sf_response[bank].tracker[INDEX_WIDTH-1:0] == INDEX_WIDTH'(entry)}});
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
       response_plan[bank] = plan_filter(
         response_info[bank].opcode,
         response_info[bank].first_beat,
@@ -264,9 +289,19 @@ module sal_tracker_issue
     end
   end
 
+  sal_snoop_job_t snoop_pick_job;
+
+  always_comb begin
+    snoop_pick_job = '0;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      snoop_pick_job = snoop_pick_job |
+          (i_entry_job[entry] & {$bits(sal_snoop_job_t) {i_snoop_grant[entry]}});
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (snoop_load) begin
-      snoop_out_r <= i_entry_job[i_snoop_pick];
+      snoop_out_r <= snoop_pick_job;
     end
   end
 
@@ -301,10 +336,22 @@ module sal_tracker_issue
     end
   end
 
+  sal_mem_request_t [NUM_BANKS-1:0] mem_pick_request;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      mem_pick_request[bank] = '0;
+      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+        mem_pick_request[bank] = mem_pick_request[bank] |
+            (i_entry_mem[entry] & {$bits(sal_mem_request_t) {i_mem_grant[bank][entry]}});
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (mem_load[bank]) begin
-        mem_out_r[bank] <= i_entry_mem[i_mem_pick[bank][INDEX_WIDTH-1:0]];
+        mem_out_r[bank] <= mem_pick_request[bank];
       end
     end
   end

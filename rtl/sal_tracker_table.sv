@@ -130,10 +130,16 @@ module sal_tracker_table
   sal_read_stream_t  [NUM_TRACKERS-1:0]                     entry_stream;
   sal_b_t            [NUM_TRACKERS-1:0]                     entry_b;
 
+  // Port of each tracker, decoded once for the per-port selects
+  logic              [NUM_TRACKERS-1:0][     NUM_PORTS-1:0] port_select;
+
   always_comb begin
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
       started_vector[entry] = view[entry].started;
       issued_vector[entry]  = view[entry].response_issued;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        port_select[entry][port] = info[entry].port == PORT_WIDTH'(port);
+      end
     end
   end
 
@@ -293,11 +299,8 @@ module sal_tracker_table
   logic [    NUM_BANKS-1:0]                    filter_pick_valid;
   logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_pick;
   logic [    NUM_BANKS-1:0]                    mem_pick_valid;
-  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] mem_pick;
   logic                                        snoop_pick_valid;
-  logic [  INDEX_WIDTH-1:0]                    snoop_pick;
   logic                                        stream_pick_valid;
-  logic [  INDEX_WIDTH-1:0]                    stream_pick;
   logic                                        b_pick_valid;
   logic [TRACKER_WIDTH-1:0]                    b_pick;
   logic [    NUM_PORTS-1:0]                    b_port_free;
@@ -308,11 +311,9 @@ module sal_tracker_table
         filter_request[bank][entry] = filter_ready[entry] && info[entry].line[0] == 1'(bank);
         mem_request[bank][entry]    = mem_ready[entry] && info[entry].line[0] == 1'(bank);
       end
-      stream_request[entry] = stream_ready[entry] &&
-                              i_stream_room[info[entry].port[PORT_INDEX_WIDTH-1:0]];
+      stream_request[entry] = stream_ready[entry] && (i_stream_room & port_select[entry]) != '0;
       b_request[entry] = b_ready[entry] &&
-                         b_port_free[info[entry].port[PORT_INDEX_WIDTH-1:0]] &&
-                         !i_mbd_b_valid[info[entry].port[PORT_INDEX_WIDTH-1:0]];
+                         (b_port_free & ~i_mbd_b_valid & port_select[entry]) != '0;
     end
   end
 
@@ -357,14 +358,11 @@ module sal_tracker_table
       filter_pick_valid[bank] = pick_valid[PICK_FILTER+bank];
       filter_pick[bank]       = TRACKER_WIDTH'(pick_index[PICK_FILTER+bank]);
       mem_pick_valid[bank]    = pick_valid[PICK_MEM+bank];
-      mem_pick[bank]          = TRACKER_WIDTH'(pick_index[PICK_MEM+bank]);
     end
   end
 
   assign snoop_pick_valid  = pick_valid[PICK_SNOOP];
-  assign snoop_pick        = pick_index[PICK_SNOOP];
   assign stream_pick_valid = pick_valid[PICK_STREAM];
-  assign stream_pick       = pick_index[PICK_STREAM];
   assign b_pick_valid      = pick_valid[PICK_B];
   assign b_pick            = TRACKER_WIDTH'(pick_index[PICK_B]);
 
@@ -418,10 +416,11 @@ module sal_tracker_table
       .i_entry_mem         (entry_mem),
       .i_filter_pick_valid (filter_pick_valid),
       .i_filter_pick       (filter_pick),
+      .i_filter_grant      (pick_grant[PICK_FILTER+:NUM_BANKS]),
       .i_snoop_pick_valid  (snoop_pick_valid),
-      .i_snoop_pick        (snoop_pick),
+      .i_snoop_grant       (pick_grant[PICK_SNOOP]),
       .i_mem_pick_valid    (mem_pick_valid),
-      .i_mem_pick          (mem_pick),
+      .i_mem_grant         (pick_grant[PICK_MEM+:NUM_BANKS]),
       .o_sf_request_valid  (o_sf_request_valid),
       .i_sf_request_ready  (i_sf_request_ready),
       .o_sf_request        (o_sf_request),
@@ -497,9 +496,19 @@ module sal_tracker_table
     end
   end
 
+  sal_read_stream_t stream_pick_stream;
+
+  always_comb begin
+    stream_pick_stream = '0;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      stream_pick_stream = stream_pick_stream |
+          (entry_stream[entry] & {$bits(sal_read_stream_t) {pick_grant[PICK_STREAM][entry]}});
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (stream_load) begin
-      stream_out_r <= entry_stream[stream_pick];
+      stream_out_r <= stream_pick_stream;
     end
   end
 
@@ -522,6 +531,18 @@ module sal_tracker_table
   logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_tail;
   logic                                              ack_error_valid;
   sal_error_t                                        ack_error;
+  logic       [  PORT_WIDTH-1:0]                     b_pick_port;
+  sal_b_t                                            b_pick_response;
+
+  always_comb begin
+    b_pick_port     = '0;
+    b_pick_response = '0;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      b_pick_port = b_pick_port | (info[entry].port & {PORT_WIDTH{pick_grant[PICK_B][entry]}});
+      b_pick_response = b_pick_response |
+          (entry_b[entry] & {$bits(sal_b_t) {pick_grant[PICK_B][entry]}});
+    end
+  end
 
   sal_tracker_ack #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
@@ -531,9 +552,9 @@ module sal_tracker_table
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_pick_valid     (b_pick_valid),
-      .i_pick_port      (info[b_pick[INDEX_WIDTH-1:0]].port),
+      .i_pick_port      (b_pick_port),
       .i_pick_tracker   (b_pick),
-      .i_pick_b         (entry_b[b_pick[INDEX_WIDTH-1:0]]),
+      .i_pick_b         (b_pick_response),
       .o_port_free      (b_port_free),
       .o_b_valid        (o_b_valid),
       .i_b_ready        (i_b_ready),
@@ -562,34 +583,38 @@ module sal_tracker_table
 
   // Snoop, memory read and waited-write errors are logged with the line and
   // opcode of the tracker, one per cycle, behind stray acknowledges
-  logic            [ NUM_TRACKERS-1:0]                 error_report;
-  sal_error_kind_e [ NUM_TRACKERS-1:0]                 error_kind;
-  logic            [ NUM_TRACKERS-1:0][PORT_WIDTH-1:0] error_port;
-  logic            [ NUM_TRACKERS-1:0]                 report_lowest;
-  logic            [ NUM_TRACKERS-1:0]                 report_grant;
-  logic            [TRACKER_WIDTH-1:0]                 report_index;
-  logic                                                report_take;
-  sal_error_t                                          tracker_error;
+  logic            [NUM_TRACKERS-1:0]                 error_report;
+  sal_error_kind_e [NUM_TRACKERS-1:0]                 error_kind;
+  logic            [NUM_TRACKERS-1:0][PORT_WIDTH-1:0] error_port;
+  logic            [NUM_TRACKERS-1:0]                 report_lowest;
+  logic            [NUM_TRACKERS-1:0]                 report_grant;
+  logic                                               report_take;
+  sal_error_t                                         tracker_error;
 
   assign report_lowest = error_report & (~error_report + 1'b1);
 
+  assign report_take   = error_report != '0 && !ack_error_valid;
+  assign report_grant  = report_take ? report_lowest : '0;
+
   always_comb begin
-    report_index = '0;
+    logic [$bits(sal_error_kind_e)-1:0] kind;
+    logic [    $bits(sal_opcode_e)-1:0] opcode;
+    logic [        LINE_ADDR_WIDTH-1:0] line;
+
+    kind               = '0;
+    tracker_error.port = '0;
+    opcode             = '0;
+    line               = '0;
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      if (report_lowest[entry]) begin
-        report_index = report_index | TRACKER_WIDTH'(entry);
-      end
+      kind = kind | (error_kind[entry] & {$bits(sal_error_kind_e) {report_lowest[entry]}});
+      tracker_error.port = tracker_error.port |
+                           (error_port[entry] & {PORT_WIDTH{report_lowest[entry]}});
+      opcode = opcode | (info[entry].opcode & {$bits(sal_opcode_e) {report_lowest[entry]}});
+      line = line | (info[entry].line & {LINE_ADDR_WIDTH{report_lowest[entry]}});
     end
-  end
-
-  assign report_take  = error_report != '0 && !ack_error_valid;
-  assign report_grant = report_take ? report_lowest : '0;
-
-  always_comb begin
-    tracker_error.kind   = error_kind[report_index[INDEX_WIDTH-1:0]];
-    tracker_error.port   = error_port[report_index[INDEX_WIDTH-1:0]];
-    tracker_error.opcode = info[report_index[INDEX_WIDTH-1:0]].opcode;
-    tracker_error.addr   = {info[report_index[INDEX_WIDTH-1:0]].line, LINE_OFFSET_WIDTH'(0)};
+    tracker_error.kind   = sal_error_kind_e'(kind);
+    tracker_error.opcode = sal_opcode_e'(opcode);
+    tracker_error.addr   = {line, LINE_OFFSET_WIDTH'(0)};
   end
 
   always_ff @(posedge i_clk) begin
@@ -655,15 +680,16 @@ module sal_tracker_table
 
     // Allocation
     always_comb begin
-      allocate_admit  = admit_fire && o_admit_tracker == SELF;
-      allocate_victim = 1'b0;
-      allocate_info   = admit_info;
-      for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
-        if (i_victim_valid[bank] && victim_tracker[bank] == SELF) begin
-          allocate_victim = 1'b1;
-          allocate_info   = victim_info[bank];
-        end
+      logic [NUM_BANKS-1:0] victim_select;
+
+      allocate_admit = admit_fire && o_admit_tracker == SELF;
+      allocate_info  = admit_info & {$bits(sal_tracker_info_t) {allocate_admit}};
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        victim_select[bank] = i_victim_valid[bank] && victim_tracker[bank] == SELF;
+        allocate_info = allocate_info |
+            (victim_info[bank] & {$bits(sal_tracker_info_t) {victim_select[bank]}});
       end
+      allocate_victim = victim_select != '0;
     end
 
     assign allocate[entry] = allocate_admit || allocate_victim;
@@ -748,7 +774,6 @@ module sal_tracker_table
       w_done_entry    = 1'b0;
       read_last_entry = 1'b0;
       b_sent_entry    = 1'b0;
-      ack_entry       = 1'b0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (i_write_done_valid[port] && i_write_done_tracker[port] == SELF) begin
           w_done_entry = 1'b1;
@@ -761,20 +786,34 @@ module sal_tracker_table
           b_sent_entry = 1'b1;
         end
       end
-      ack_sequence = '0;
+    end
+
+    // Own cluster and channel of the acknowledge order
+    always_comb begin
+      logic [SEQUENCE_WIDTH-1:0] read_tail;
+      logic [SEQUENCE_WIDTH-1:0] write_tail;
+      logic [SEQUENCE_WIDTH-1:0] read_head;
+      logic [SEQUENCE_WIDTH-1:0] write_head;
+      logic                      read_ack;
+      logic                      write_ack;
+
+      read_tail  = '0;
+      write_tail = '0;
+      read_head  = '0;
+      write_head = '0;
+      read_ack   = 1'b0;
+      write_ack  = 1'b0;
       for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-        if (32'(info[entry].port) == cluster) begin
-          ack_sequence = info[entry].is_write ? wack_tail[cluster] : rack_tail[cluster];
-          if (ack_wait[entry] && info[entry].is_write && wack[cluster] &&
-              ack_order[entry] == wack_head[cluster]) begin
-            ack_entry = 1'b1;
-          end
-          if (ack_wait[entry] && !info[entry].is_write && rack[cluster] &&
-              ack_order[entry] == rack_head[cluster]) begin
-            ack_entry = 1'b1;
-          end
-        end
+        read_tail  = read_tail | (rack_tail[cluster] & {SEQUENCE_WIDTH{port_select[entry][cluster]}});
+        write_tail = write_tail | (wack_tail[cluster] & {SEQUENCE_WIDTH{port_select[entry][cluster]}});
+        read_head  = read_head | (rack_head[cluster] & {SEQUENCE_WIDTH{port_select[entry][cluster]}});
+        write_head = write_head | (wack_head[cluster] & {SEQUENCE_WIDTH{port_select[entry][cluster]}});
+        read_ack = read_ack || (rack[cluster] && port_select[entry][cluster]);
+        write_ack = write_ack || (wack[cluster] && port_select[entry][cluster]);
       end
+      ack_sequence = info[entry].is_write ? write_tail : read_tail;
+      ack_entry    = ack_wait[entry] && (info[entry].is_write ? write_ack : read_ack) &&
+                     ack_order[entry] == (info[entry].is_write ? write_head : read_head);
     end
 
     assign started_now[entry] = view[entry].started || snoop_issue_entry || mem_issue_entry;
@@ -874,13 +913,12 @@ module sal_tracker_table
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
         o_port_pending[port][entry] = view[entry].valid && !view[entry].victim &&
-                                      32'(info[entry].port) == port &&
-                                      !view[entry].response_done;
+                                      port_select[entry][port] && !view[entry].response_done;
       end
     end
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
       for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-        if (view[entry].valid && !view[entry].victim && 32'(info[entry].port) == cluster) begin
+        if (view[entry].valid && !view[entry].victim && port_select[entry][cluster]) begin
           o_cluster_busy[cluster] = 1'b1;
         end
       end
