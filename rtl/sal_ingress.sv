@@ -53,12 +53,8 @@ module sal_ingress
     output sal_error_t                 o_error
 );
 
-  // Channel c is AR (even) or AW (odd) of port c/2. Each channel owns two
-  // age slots, one per skid buffer entry.
-  localparam int NUM_CHANNELS = 2 * NUM_PORTS;
-  localparam int NUM_SLOTS = 2 * NUM_CHANNELS;
-  localparam int CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
   localparam int W_JOB_DEPTH = 4;
+  localparam int JOB_COUNT_WIDTH = $clog2(W_JOB_DEPTH + 1);
   localparam int LEN_WIDTH = 8;
 
   typedef struct packed {
@@ -135,60 +131,64 @@ module sal_ingress
   // Per-port buffers
   // ==========================================================================
 
-  logic           [NUM_CHANNELS-1:0]                            channel_in_valid;
-  logic           [NUM_CHANNELS-1:0]                            channel_in_ready;
-  sal_addr_chan_t [NUM_CHANNELS-1:0]                            channel_in;
-  logic           [NUM_CHANNELS-1:0]                            head_valid;
-  sal_addr_chan_t [NUM_CHANNELS-1:0]                            head;
-  logic           [NUM_CHANNELS-1:0]                            push;
-  logic           [NUM_CHANNELS-1:0]                            channel_open;
-  logic           [NUM_CHANNELS-1:0]                            pop;
+  // Rule R7 leaves a port at most one address request, so AR and AW share
+  // one register per port and a skid entry is never needed behind it.
+  logic                                                active_r;
+  logic           [NUM_PORTS-1:0]                      slot_valid_r;
+  logic           [NUM_PORTS-1:0]                      slot_is_write_r;
+  sal_addr_chan_t [NUM_PORTS-1:0]                      slot_r;
+  logic           [NUM_PORTS-1:0]                      ar_open;
+  logic           [NUM_PORTS-1:0]                      aw_open;
+  logic           [NUM_PORTS-1:0]                      ar_push;
+  logic           [NUM_PORTS-1:0]                      aw_push;
+  logic           [NUM_PORTS-1:0]                      push;
+  logic           [NUM_PORTS-1:0]                      pop;
 
-  logic           [   NUM_PORTS-1:0]                            w_head_valid;
-  sal_w_t         [   NUM_PORTS-1:0]                            w_head;
-  logic           [   NUM_PORTS-1:0]                            w_skid_ready;
-  logic           [   NUM_PORTS-1:0]                            w_pop;
-  logic           [   NUM_PORTS-1:0]                            w_job_push;
-  logic           [   NUM_PORTS-1:0]                            w_job_room;
-  logic           [   NUM_PORTS-1:0]                            w_job_valid;
-  logic           [   NUM_PORTS-1:0][$clog2(W_JOB_DEPTH+1)-1:0] w_job_count;
-  w_job_t         [   NUM_PORTS-1:0]                            w_job;
-  w_job_t                                                       w_job_new;
+  logic           [NUM_PORTS-1:0]                      w_head_valid;
+  sal_w_t         [NUM_PORTS-1:0]                      w_head;
+  logic           [NUM_PORTS-1:0]                      w_skid_ready;
+  logic           [NUM_PORTS-1:0]                      w_pop;
+  logic           [NUM_PORTS-1:0]                      w_job_push;
+  logic           [NUM_PORTS-1:0]                      w_job_room;
+  logic           [NUM_PORTS-1:0]                      w_job_valid;
+  logic           [NUM_PORTS-1:0][JOB_COUNT_WIDTH-1:0] w_job_count;
+  w_job_t         [NUM_PORTS-1:0]                      w_job;
+  w_job_t                                              w_job_new;
+
+  // READY stays low through reset and rises on the first edge after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign o_ar_ready = active_r ? ar_open : '0;
+  assign o_aw_ready = active_r ? aw_open : '0;
+  assign ar_push    = i_ar_valid & o_ar_ready;
+  assign aw_push    = i_aw_valid & o_aw_ready;
+  assign push       = ar_push | aw_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+    end else begin
+      slot_valid_r <= (slot_valid_r & ~pop) | push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (push[port]) begin
+        slot_r[port]          <= aw_push[port] ? i_aw[port] : i_ar[port];
+        slot_is_write_r[port] <= aw_push[port];
+      end
+    end
+  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    assign channel_in_valid[2*port]   = i_ar_valid[port] && i_enable;
-    assign channel_in_valid[2*port+1] = i_aw_valid[port] && i_enable;
-    assign channel_in[2*port]         = i_ar[port];
-    assign channel_in[2*port+1]       = i_aw[port];
-    assign o_ar_ready[port]           = channel_in_ready[2*port] && channel_open[2*port];
-    assign o_aw_ready[port]           = channel_in_ready[2*port+1] && channel_open[2*port+1];
-    assign o_w_ready[port]            = w_skid_ready[port] && i_enable;
-
-    sal_skid_buffer #(
-        .T(sal_addr_chan_t)
-    ) u_ar_skid (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(channel_in_valid[2*port] && channel_open[2*port]),
-        .o_ready(channel_in_ready[2*port]),
-        .i_data (channel_in[2*port]),
-        .o_valid(head_valid[2*port]),
-        .i_ready(pop[2*port]),
-        .o_data (head[2*port])
-    );
-
-    sal_skid_buffer #(
-        .T(sal_addr_chan_t)
-    ) u_aw_skid (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(channel_in_valid[2*port+1] && channel_open[2*port+1]),
-        .o_ready(channel_in_ready[2*port+1]),
-        .i_data (channel_in[2*port+1]),
-        .o_valid(head_valid[2*port+1]),
-        .i_ready(pop[2*port+1]),
-        .o_data (head[2*port+1])
-    );
+    assign o_w_ready[port] = w_skid_ready[port] && i_enable;
 
     sal_skid_buffer #(
         .T(sal_w_t)
@@ -220,8 +220,6 @@ module sal_ingress
     );
   end
 
-  assign push = channel_in_valid & channel_in_ready & channel_open;
-
   // ==========================================================================
   // One address request per port (rule R7)
   // ==========================================================================
@@ -238,9 +236,9 @@ module sal_ingress
       aw_turn_r <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (push[2*port]) begin
+        if (ar_push[port]) begin
           aw_turn_r[port] <= 1'b1;
-        end else if (push[2*port+1]) begin
+        end else if (aw_push[port]) begin
           aw_turn_r[port] <= 1'b0;
         end
       end
@@ -251,41 +249,37 @@ module sal_ingress
     for (int port = 0; port < NUM_PORTS; port++) begin
       logic port_free;
       logic aw_can;
-      port_free = i_enable && !head_valid[2*port] && !head_valid[2*port+1];
-      aw_can = channel_in_valid[2*port+1] && w_job_room[port];
-      channel_open[2*port] = port_free && (!aw_can || !aw_turn_r[port]);
-      channel_open[2*port+1] = port_free && w_job_room[port] &&
-          (!channel_in_valid[2*port] || aw_turn_r[port]);
+      port_free = i_enable && !slot_valid_r[port];
+      aw_can = i_aw_valid[port] && w_job_room[port];
+      ar_open[port] = port_free && (!aw_can || !aw_turn_r[port]);
+      aw_open[port] = port_free && w_job_room[port] && (!i_ar_valid[port] || aw_turn_r[port]);
     end
   end
 
   // ==========================================================================
-  // Decode and eligibility per channel
+  // Decode and eligibility per port
   // ==========================================================================
 
-  logic                                 admit_valid_r;
-  sal_request_t                         admit_r;
-  logic             [CHANNEL_WIDTH-1:0] admit_channel_r;
-  logic             [    LEN_WIDTH-1:0] admit_len_r;
-  logic                                 admit_w_beats_r;
-  logic                                 mbd_valid_r;
-  sal_mbd_request_t                     mbd_r;
-  logic             [ NUM_CHANNELS-1:0] line_full_mask_r;
+  logic                             admit_valid_r;
+  sal_request_t                     admit_r;
+  logic                             admit_w_beats_r;
+  logic                             mbd_valid_r;
+  sal_mbd_request_t                 mbd_r;
+  logic             [NUM_PORTS-1:0] line_full_mask_r;
 
-  sal_request_t     [ NUM_CHANNELS-1:0] decoded;
-  logic             [ NUM_CHANNELS-1:0] class_mbd;
-  logic             [ NUM_CHANNELS-1:0] class_writeback;
-  logic             [ NUM_CHANNELS-1:0] class_ordinary;
-  logic             [ NUM_CHANNELS-1:0] barrier_clear;
-  logic             [ NUM_CHANNELS-1:0] eligible;
-  logic             [ NUM_CHANNELS-1:0] waiting;
-  logic             [    NUM_PORTS-1:0] port_in_admit;
-  logic             [    NUM_PORTS-1:0] line_blocked;
+  sal_request_t     [NUM_PORTS-1:0] decoded;
+  logic             [NUM_PORTS-1:0] class_mbd;
+  logic             [NUM_PORTS-1:0] class_writeback;
+  logic             [NUM_PORTS-1:0] class_ordinary;
+  logic             [NUM_PORTS-1:0] eligible;
+  logic             [NUM_PORTS-1:0] waiting;
+  logic             [NUM_PORTS-1:0] port_in_admit;
+  logic             [NUM_PORTS-1:0] line_blocked;
 
-  logic                                 presented_writeback;
-  logic                                 ordinary_fits;
-  logic                                 writeback_fits;
-  logic                                 writeback_limited;
+  logic                             presented_writeback;
+  logic                             ordinary_fits;
+  logic                             writeback_fits;
+  logic                             writeback_limited;
 
   // Thresholds count the admission now on offer as already taken
   assign presented_writeback = admit_valid_r && admit_r.error == ERR_NONE && is_writeback_op(
@@ -301,33 +295,30 @@ module sal_ingress
     end
   end
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_decode
-    localparam int PORT = channel / 2;
-    localparam bit IS_WRITE = channel % 2 == 1;
-    localparam bit CLUSTER = PORT < NUM_CLUSTERS;
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_decode
+    localparam bit CLUSTER = port < NUM_CLUSTERS;
 
     logic                             cluster_enabled;
     sal_error_kind_e                  kind;
     logic            [BEAT_WIDTH-1:0] first_beat;
     logic            [BEAT_WIDTH-1:0] last_beat;
-    logic                             in_admit;
     logic                             base_ok;
     logic                             class_ok;
 
     if (CLUSTER) begin : g_cluster
-      assign cluster_enabled = i_coherence_enable[PORT];
+      assign cluster_enabled = i_coherence_enable[port];
     end else begin : g_io
       assign cluster_enabled = 1'b0;
     end
 
     assign kind = check_request(
-        head[channel].opcode,
-        head[channel].domain,
-        head[channel].addr[LINE_OFFSET_WIDTH-1-:BEAT_WIDTH],
-        head[channel].len,
-        head[channel].size,
-        head[channel].burst,
-        IS_WRITE,
+        slot_r[port].opcode,
+        slot_r[port].domain,
+        slot_r[port].addr[LINE_OFFSET_WIDTH-1-:BEAT_WIDTH],
+        slot_r[port].len,
+        slot_r[port].size,
+        slot_r[port].burst,
+        slot_is_write_r[port],
         CLUSTER,
         cluster_enabled
     );
@@ -335,169 +326,110 @@ module sal_ingress
     // A refused request counts its beats from len and uses no beat index
     always_comb begin
       if (kind == ERR_NONE) begin
-        first_beat = head[channel].addr[LINE_OFFSET_WIDTH-1-:BEAT_WIDTH];
-        last_beat  = first_beat + head[channel].len[BEAT_WIDTH-1:0];
+        first_beat = slot_r[port].addr[LINE_OFFSET_WIDTH-1-:BEAT_WIDTH];
+        last_beat  = first_beat + slot_r[port].len[BEAT_WIDTH-1:0];
       end else begin
         first_beat = '0;
         last_beat  = '0;
       end
     end
 
-    assign decoded[channel].port = PORT_WIDTH'(PORT);
-    assign decoded[channel].is_write = IS_WRITE;
-    assign decoded[channel].id = head[channel].id;
-    assign decoded[channel].opcode = head[channel].opcode;
-    assign decoded[channel].domain = head[channel].domain;
-    assign decoded[channel].addr = head[channel].addr;
-    assign decoded[channel].first_beat = first_beat;
-    assign decoded[channel].last_beat = last_beat;
-    assign decoded[channel].len = head[channel].len;
-    assign decoded[channel].error = kind;
+    assign decoded[port].port = PORT_WIDTH'(port);
+    assign decoded[port].is_write = slot_is_write_r[port];
+    assign decoded[port].id = slot_r[port].id;
+    assign decoded[port].opcode = slot_r[port].opcode;
+    assign decoded[port].domain = slot_r[port].domain;
+    assign decoded[port].addr = slot_r[port].addr;
+    assign decoded[port].first_beat = first_beat;
+    assign decoded[port].last_beat = last_beat;
+    assign decoded[port].len = slot_r[port].len;
+    assign decoded[port].error = kind;
 
-    assign class_mbd[channel] = kind == ERR_NONE && is_mbd_op(head[channel].opcode);
-    assign class_writeback[channel] = kind == ERR_NONE && is_writeback_op(head[channel].opcode);
-    assign class_ordinary[channel] = !class_mbd[channel] && !class_writeback[channel];
+    assign class_mbd[port] = kind == ERR_NONE && is_mbd_op(slot_r[port].opcode);
+    assign class_writeback[port] = kind == ERR_NONE && is_writeback_op(slot_r[port].opcode);
+    assign class_ordinary[port] = !class_mbd[port] && !class_writeback[port];
 
-    // A barrier leaves only once every older request of its port has a
-    // tracker, so the snapshot in sal_mbd sees them. Requests still on the
-    // other channel are treated as older unless they are themselves for sal_mbd.
-    assign barrier_clear[channel] = !port_in_admit[PORT] &&
-        (!head_valid[channel^1] || class_mbd[channel^1]);
-
-    assign in_admit = admit_valid_r && admit_channel_r == CHANNEL_WIDTH'(channel);
-    assign base_ok = head_valid[channel] && !line_full_mask_r[channel] && !in_admit &&
-        (!IS_WRITE || w_job_room[PORT]) && (class_mbd[channel] || !line_blocked[PORT]);
+    // A request in the admission register still holds its port's only entry,
+    // so a barrier in that entry has every older request of its port in a
+    // tracker already and sal_mbd sees them in its snapshot.
+    assign base_ok = slot_valid_r[port] && !line_full_mask_r[port] && !port_in_admit[port] &&
+        (!slot_is_write_r[port] || w_job_room[port]) && (class_mbd[port] || !line_blocked[port]);
 
     always_comb begin
-      if (class_mbd[channel]) begin
-        class_ok = !mbd_valid_r &&
-            (!(head[channel].opcode inside {OP_BARRIER_MEMORY, OP_BARRIER_SYNC}) ||
-             barrier_clear[channel]);
-      end else if (class_writeback[channel]) begin
+      if (class_mbd[port]) begin
+        class_ok = !mbd_valid_r;
+      end else if (class_writeback[port]) begin
         class_ok = writeback_fits;
       end else begin
         class_ok = ordinary_fits;
       end
     end
 
-    assign eligible[channel] = base_ok && class_ok;
-    assign waiting[channel]  = base_ok && class_ordinary[channel] && !ordinary_fits;
+    assign eligible[port] = base_ok && class_ok;
+    assign waiting[port]  = base_ok && class_ordinary[port] && !ordinary_fits;
   end
 
   // ==========================================================================
   // Age order
   // ==========================================================================
 
-  logic [NUM_CHANNELS-1:0]                push_entry_r;
-  logic [NUM_CHANNELS-1:0]                pop_entry_r;
-  logic [   NUM_SLOTS-1:0]                slot_allocate;
-  logic [   NUM_SLOTS-1:0]                slot_request;
-  logic [   NUM_SLOTS-1:0]                slot_oldest;
-  logic [   NUM_SLOTS-1:0][NUM_SLOTS-1:0] slot_older;
-  logic [NUM_CHANNELS-1:0]                candidate;
-  logic [NUM_CHANNELS-1:0]                winner;
-  logic                                   winner_valid;
-  logic                                   winner_to_mbd;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      push_entry_r <= '0;
-      pop_entry_r  <= '0;
-    end else begin
-      push_entry_r <= push_entry_r ^ push;
-      pop_entry_r  <= pop_entry_r ^ pop;
-    end
-  end
+  logic [NUM_PORTS-1:0]                candidate;
+  logic [NUM_PORTS-1:0]                winner;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] port_older;
+  logic                                winner_valid;
+  logic                                winner_to_mbd;
 
   // R4: while the limit holds, an ordinary request waiting for a tracker
   // takes part in the age order and, if it is the oldest, nothing is chosen.
   // Younger writebacks then wait behind it.
   assign candidate = eligible | (writeback_limited ? waiting : '0);
 
-  always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      slot_allocate[2*channel]   = push[channel] && !push_entry_r[channel];
-      slot_allocate[2*channel+1] = push[channel] && push_entry_r[channel];
-      slot_request[2*channel]    = candidate[channel] && !pop_entry_r[channel];
-      slot_request[2*channel+1]  = candidate[channel] && pop_entry_r[channel];
-    end
-  end
-
   sal_age_matrix #(
-      .N       (NUM_SLOTS),
+      .N       (NUM_PORTS),
       .REQUESTS(1)
   ) u_age (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_allocate(slot_allocate),
-      .i_request (slot_request),
-      .o_oldest  (slot_oldest),
-      .o_older   (slot_older)
+      .i_allocate(push),
+      .i_request (candidate),
+      .o_oldest  (winner),
+      .o_older   (port_older)
   );
-
-  always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      winner[channel] = slot_oldest[2*channel] || slot_oldest[2*channel+1];
-    end
-  end
 
   // ==========================================================================
   // Line order
   // ==========================================================================
 
   // A line request waits while an older request to the same line is still in
-  // a buffer, so a request held by R6 keeps its place. Each port holds at
-  // most one request, so the lines are compared per port.
-  logic [NUM_CHANNELS-1:0][   NUM_CHANNELS-1:0] head_older;
-  logic [   NUM_PORTS-1:0]                      pending_valid;
-  logic [   NUM_PORTS-1:0][LINE_ADDR_WIDTH-1:0] pending_line;
-  logic [   NUM_PORTS-1:0][      NUM_PORTS-1:0] pending_older;
+  // a buffer, so a request held by R6 keeps its place. Each pair of ports
+  // compares its lines once.
+  logic [NUM_PORTS-1:0]                      pending_valid;
+  logic [NUM_PORTS-1:0][LINE_ADDR_WIDTH-1:0] pending_line;
+  logic [NUM_PORTS-1:0][      NUM_PORTS-1:0] same_line;
 
-  // Bit other of head_older[channel] is set when that head is older
   always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      for (int other = 0; other < NUM_CHANNELS; other++) begin
-        head_older[channel][other] = slot_older[2*channel+int'(pop_entry_r[channel])]
-                                               [2*other+int'(pop_entry_r[other])];
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      pending_valid[port] = slot_valid_r[port] && !class_mbd[port];
+      pending_line[port]  = slot_r[port].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_line
+    for (genvar other = 0; other < NUM_PORTS; other++) begin : g_other
+      if (other > port) begin : g_compare
+        assign same_line[port][other] = pending_line[port] == pending_line[other];
+      end else if (other < port) begin : g_mirror
+        assign same_line[port][other] = same_line[other][port];
+      end else begin : g_self
+        assign same_line[port][other] = 1'b0;
       end
     end
   end
 
+  // Bit other of port_older[port] is set when that port's entry is older
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      pending_valid[port] = (head_valid[2*port] && !class_mbd[2*port]) ||
-          (head_valid[2*port+1] && !class_mbd[2*port+1]);
-      pending_line[port] = head_valid[2*port] ?
-          head[2*port].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH] :
-          head[2*port+1].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int other = 0; other < NUM_PORTS; other++) begin
-        pending_older[port][other] = 1'b0;
-        for (int own = 2 * port; own < 2 * port + 2; own++) begin
-          for (int theirs = 2 * other; theirs < 2 * other + 2; theirs++) begin
-            if (other != port && head_valid[own] && head_valid[theirs] &&
-                head_older[own][theirs]) begin
-              pending_older[port][other] = 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      line_blocked[port] = 1'b0;
-      for (int other = 0; other < NUM_PORTS; other++) begin
-        if (pending_valid[other] && pending_older[port][other] &&
-            pending_line[other] == pending_line[port]) begin
-          line_blocked[port] = 1'b1;
-        end
-      end
+      line_blocked[port] = (pending_valid & port_older[port] & same_line[port]) != '0;
     end
   end
 
@@ -508,19 +440,13 @@ module sal_ingress
   // Winner mux
   // ==========================================================================
 
-  sal_request_t                     winner_request;
-  logic         [CHANNEL_WIDTH-1:0] winner_channel;
-  logic         [    LEN_WIDTH-1:0] winner_len;
+  sal_request_t winner_request;
 
   always_comb begin
     winner_request = '0;
-    winner_channel = '0;
-    winner_len     = '0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (winner[channel]) begin
-        winner_request = winner_request | decoded[channel];
-        winner_channel = winner_channel | CHANNEL_WIDTH'(channel);
-        winner_len     = winner_len | head[channel].len;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (winner[port]) begin
+        winner_request = winner_request | decoded[port];
       end
     end
   end
@@ -550,8 +476,6 @@ module sal_ingress
   always_ff @(posedge i_clk) begin
     if (admit_load) begin
       admit_r         <= winner_request;
-      admit_channel_r <= winner_channel;
-      admit_len_r     <= winner_len;
       admit_w_beats_r <= winner_request.is_write && carries_w_beats(winner_request.opcode);
     end
   end
@@ -559,17 +483,16 @@ module sal_ingress
   assign o_admit_valid = admit_valid_r;
   assign o_admit       = admit_r;
 
-  // R6 refusal: the channel sleeps until its port's request on the line
-  // releases it
+  // R6 refusal: the port sleeps until its request on the line releases it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_full_mask_r <= '0;
     end else begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (i_port_release[channel/2]) begin
-          line_full_mask_r[channel] <= 1'b0;
-        end else if (admit_refuse && admit_channel_r == CHANNEL_WIDTH'(channel)) begin
-          line_full_mask_r[channel] <= 1'b1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (i_port_release[port]) begin
+          line_full_mask_r[port] <= 1'b0;
+        end else if (admit_refuse && admit_r.port == PORT_WIDTH'(port)) begin
+          line_full_mask_r[port] <= 1'b1;
         end
       end
     end
@@ -596,7 +519,7 @@ module sal_ingress
       mbd_r.id       <= winner_request.id;
       mbd_r.opcode   <= winner_request.opcode;
       mbd_r.addr     <= winner_request.addr;
-      mbd_r.len      <= winner_len;
+      mbd_r.len      <= winner_request.len;
     end
   end
 
@@ -605,9 +528,8 @@ module sal_ingress
 
   // Tracker requests leave their buffer on acceptance, sal_mbd requests on load
   always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      pop[channel] = (admit_accept && admit_channel_r == CHANNEL_WIDTH'(channel)) ||
-          (mbd_load && winner[channel]);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      pop[port] = (admit_accept && admit_r.port == PORT_WIDTH'(port)) || (mbd_load && winner[port]);
     end
   end
 
@@ -619,7 +541,7 @@ module sal_ingress
 
   assign w_job_new.tracker    = i_admit_tracker;
   assign w_job_new.first_beat = admit_r.first_beat;
-  assign w_job_new.len        = admit_len_r;
+  assign w_job_new.len        = admit_r.len;
   assign w_job_new.drain      = admit_r.error != ERR_NONE;
 
   always_comb begin
@@ -662,8 +584,7 @@ module sal_ingress
   // edge that brings in a late writeback.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      o_port_idle[port] = !head_valid[2*port] && !head_valid[2*port+1] &&
-          !push[2*port] && !push[2*port+1] &&
+      o_port_idle[port] = !slot_valid_r[port] && !push[port] &&
           !w_head_valid[port] && !(i_w_valid[port] && o_w_ready[port]) &&
           w_job_count[port] == '0 && !port_in_admit[port] &&
           !(mbd_valid_r && mbd_r.port == PORT_WIDTH'(port));
@@ -719,24 +640,24 @@ module sal_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner))
   else $error("sal_ingress: more than one winner");
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(head_valid[2*port] && head_valid[2*port+1]))
-    else $error("sal_ingress: port %0d holds two address requests", port);
-  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ar_push & aw_push) == '0)
+  else $error("sal_ingress: AR and AW taken together on one port");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & slot_valid_r) == '0)
+  else $error("sal_ingress: address request taken while its port holds one");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     admit_valid_r |-> !line_blocked[admit_r.port])
   else $error("sal_ingress: admission ahead of an older request to its line");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop & ~head_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop & ~slot_valid_r) == '0)
   else $error("sal_ingress: pop from an empty buffer");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (w_job_push & ~w_job_room) == '0)
   else $error("sal_ingress: W job FIFO overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    admit_valid_r |-> head_valid[admit_channel_r])
+    admit_valid_r |-> slot_valid_r[admit_r.port])
   else $error("sal_ingress: admission without its buffer entry");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mbd_valid_r |-> !is_non_snooping_op(
