@@ -12,7 +12,7 @@ macros, snoops the holders it finds there and reaches memory through two
    C0..C3 (AR AW W | R B | AC CR CD RACK WACK)     IO0..IO2 (AR AW W | R B)
         |                                                  |
    +----v--------------------------------------------------v----+
-   | sal_ingress: skid buffers, checks, age-ordered admission   |----> sal_mbd
+   | sal_ingress: port registers, checks, age-ordered admission |----> sal_mbd
    +----+-----------------------------+-------------------------+     barriers, DVM
         | one request per cycle       | W beats                          |
    +----v-------------------+   +-----v--------------------------+      |
@@ -91,8 +91,8 @@ names the make target and the test that measured it.
 | Seven ports on eight lines, slowest request | 379 cycles | 2,000 cycles | `make test`, hammer |
 | I/O requests held by the per-line limit with clusters joining the line, slowest request | 872 cycles | 2,000 cycles | `make test`, hammer_held_io |
 | Seven ports on eight lines, slowest request, broadcast mode | 545 cycles | reported | `make test`, hammer_broadcast |
-| Layout size (16 trackers, 4,096-entry filter), cells after synthesis | 170,494 | 40,000 per unit | `make synth SIZE=layout` |
-| Layout size, worst setup slack before placement at 425 MHz | +482 ps | 0 or more | `make synth SIZE=layout` |
+| Layout size (16 trackers, 4,096-entry filter), cells after synthesis | 161,480 | 40,000 per unit | `make synth SIZE=layout` |
+| Layout size, worst setup slack before placement at 425 MHz | +340 ps | 0 or more | `make synth SIZE=layout` |
 | Message model, states and run time | 6,611,500, 132 s | 300 s | `make model` |
 | Pipeline model, states and run time | 2,021,877, 59 s | 300 s | `make model` |
 | Mutants of sal_mbd and sal_regs, killed, proved or waived | 3 killed, 2 waived of 5 | every row | `make mutants` |
@@ -103,15 +103,15 @@ area and ordering changes (known issues).
 
 | Unit | Cells at layout size |
 |---|---|
-| sal_tracker_table | 42,419 |
-| sal_data_buffer | 38,262 |
-| sal_ingress | 27,754 |
-| sal_mem_port, two instances | 21,616 |
-| sal_snoop_engine | 17,333 |
-| sal_snoop_filter | 13,966 |
-| sal_mbd | 7,722 |
-| sal_regs | 1,414 |
-| Total | 170,494 |
+| sal_tracker_table | 42,558 |
+| sal_data_buffer | 38,203 |
+| sal_mem_port, two instances | 21,099 |
+| sal_ingress | 19,018 |
+| sal_snoop_engine | 17,545 |
+| sal_snoop_filter | 13,942 |
+| sal_mbd | 7,732 |
+| sal_regs | 1,375 |
+| Total | 161,480 |
 
 ## Known issues
 
