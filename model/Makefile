@@ -23,7 +23,8 @@ COUNTEREXAMPLES := \
   message.CLEAN_UNIQUE_KEEPS_COPY \
   message.HOLD_UNTIL_ACK \
   pipeline.VICTIM_AHEAD_OF_IDLE \
-  pipeline.VICTIM_BEHIND_STARTED
+  pipeline.VICTIM_BEHIND_STARTED \
+  pipeline.ADMIT_IN_LINE_ORDER
 
 EXPECT_message.KEEP_WRITER_PRESENCE    := presence bits cover every copy
 EXPECT_message.RELEASE_AFTER_TAKE      := read returned an old value
@@ -31,6 +32,7 @@ EXPECT_message.CLEAN_UNIQUE_KEEPS_COPY := dataless CleanUnique reply to a cluste
 EXPECT_message.HOLD_UNTIL_ACK          := presence bits cover every copy
 EXPECT_pipeline.VICTIM_AHEAD_OF_IDLE   := lookup missed while a holder still has the line
 EXPECT_pipeline.VICTIM_BEHIND_STARTED  := one active tracker per line
+EXPECT_pipeline.ADMIT_IN_LINE_ORDER    := passed an older one of its line
 
 # ============================================================================
 # Run one verifier: $(1) binary, $(2) expected error, or empty to pass

@@ -12,6 +12,7 @@ const
   VICTIM_ONLY     : 1;
   LINE_COUNT      : 3;
   STREAM_COUNT    : 2;
+  PORT_COUNT      : 2;
   INGRESS_SLOTS   : 2;
   CLAIM_SLOTS     : 2;
 
@@ -25,6 +26,8 @@ const
   CLOSE_SET_FOR_VICTIM    : true;
   VICTIM_AHEAD_OF_IDLE    : true;
   VICTIM_BEHIND_STARTED   : true;
+  ADMIT_IN_LINE_ORDER     : true;
+  ONE_REQUEST_PER_PORT    : true;
 
 -- ============================================================================
 -- Types
@@ -34,6 +37,7 @@ type
   Tracker      : scalarset(TRACKER_COUNT);
   Line         : scalarset(LINE_COUNT);
   Stream       : scalarset(STREAM_COUNT);
+  Port         : scalarset(PORT_COUNT);
   Rank         : 0..TRACKER_COUNT - 1;
   TrackerCount : 0..TRACKER_COUNT;
   IngressIndex : 0..INGRESS_SLOTS - 1;
@@ -66,6 +70,7 @@ type
     kind   : Kind;
     line   : Line;
     stream : Stream;
+    port   : Port;
   end;
 
   TrackerEntry : record
@@ -183,6 +188,20 @@ begin
     endif;
   endfor;
   return position;
+end;
+
+-- Rule R7: a port holds at most one request at the ingress
+function port_waiting(port : Port) : boolean;
+begin
+  return exists i : IngressIndex do i < ingress_count & ingress[i].port = port endexists;
+end;
+
+-- Section 5.2: a request waits while an older one of its line is still there
+function older_on_line(position : IngressIndex) : boolean;
+begin
+  return exists i : IngressIndex do
+           i < position & ingress[i].line = ingress[position].line
+         endexists;
 end;
 
 function needs_filter(kind : Kind) : boolean;
@@ -568,6 +587,9 @@ begin
           admissible := free > RESERVED;
           waiting    := true;
         endswitch;
+        if ADMIT_IN_LINE_ORDER & older_on_line(i) then
+          admissible := false;
+        endif;
         if admissible then
           chosen := i;
         endif;
@@ -575,6 +597,9 @@ begin
     endfor;
 
     if chosen < ingress_count then
+      if older_on_line(chosen) then
+        error "a request passed an older one of its line at the ingress";
+      endif;
       admit(ingress[chosen]);
       for i : IngressIndex do
         if i >= chosen & i + 1 < ingress_count then
@@ -645,13 +670,15 @@ ruleset alternative : boolean do
   end;
 endruleset;
 
-ruleset kind : Kind; line : Line; stream : Stream do
+ruleset kind : Kind; line : Line; stream : Stream; port : Port do
   rule "request arrives"
     ingress_count < INGRESS_SLOTS & kind != VICTIM
+    & !(ONE_REQUEST_PER_PORT & port_waiting(port))
   ==>
   begin
     ingress[ingress_count].kind := kind;
     ingress[ingress_count].line := line;
+    ingress[ingress_count].port := port;
     if kind != WRITEBACK then
       ingress[ingress_count].stream := stream;
     endif;
