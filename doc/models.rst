@@ -141,7 +141,7 @@ and one filter bank. One clock rule advances every unit by one cycle. Each
 unit reads the table as it was at the clock edge, so nothing freed or started
 in a cycle is seen before the next one. Between two edges, requests arrive
 and snoops, memory accesses and acknowledges finish in any number and order.
-Trackers, lines and stream IDs are symmetric sets. Table 3 lists the parts of
+Trackers, lines, stream IDs and ports are symmetric sets. Table 3 lists the parts of
 the model.
 
 .. list-table:: Table 3. Parts of the pipeline model
@@ -151,19 +151,22 @@ the model.
    * - Part
      - Contents
    * - Ingress
-     - Two requests in age order. A request is ordinary (allocates in the
-       filter, as ReadShared does), a writeback (looks up without
-       allocating) or non-snooping (no filter op), on one of three lines.
-       Ordinary and non-snooping requests carry one of two stream IDs.
-       Writebacks are not chained.
+     - Two requests in age order, each from one of two ports, with at most
+       one request of a port waiting (rule R7). A request is ordinary
+       (allocates in the filter, as ReadShared does), a writeback (looks up
+       without allocating) or non-snooping (no filter op), on one of three
+       lines. Ordinary and non-snooping requests carry one of two stream
+       IDs. Writebacks are not chained.
    * - Tracker table
      - Four trackers, two of them reserved and one of those for victims
        only. A tracker holds its kind, line, stream, phase, age rank, line
        queue link and ID predecessor link.
    * - Admission
-     - One request per cycle, the oldest admissible. Ordinary and
-       non-snooping requests need more than two free trackers, writebacks
-       more than one, within rule R4 with ``WRITEBACK_LIMIT`` set to 1. The
+     - One request per cycle, the oldest admissible. A request is not
+       admissible while an older request of its line waits at the ingress
+       (section 5.2). Ordinary and non-snooping requests need more than two
+       free trackers, writebacks more than one, within rule R4 with
+       ``WRITEBACK_LIMIT`` set to 1. The
        hazard CAM appends the tracker to the tail of its line queue, or
        makes it the head of an idle line.
    * - Filter bank
@@ -200,6 +203,9 @@ Table 4 lists the properties checked in every reachable state.
      - Exact form
    * - One active tracker per line
      - No two started trackers hold the same line.
+   * - Arrival order per line
+     - No request is admitted while an older request of its line waits at
+       the ingress. The check is made in the admission step.
    * - Admission order per line
      - A tracker other than a victim starts only when no older tracker
        other than a victim waits on its line.
@@ -229,8 +235,11 @@ The model leaves out the following:
   one event that ends at any time.
 - I/O requests (rule R6 and the release of an I/O write at the post),
   barriers and DVM.
-- Fairness. Murphi checks safety and deadlock, so rule R4 is only checked
-  not to cause a deadlock.
+- Waits before the handshake. Rule R7 appears only as a limit on arrivals,
+  because nothing in the model waits for a port to take a request. The
+  waits of design review rows DR19 and DR21 are therefore outside the model.
+- Fairness. Murphi checks safety and deadlock, so rules R4 and R7 and the
+  bound of section 6.2 are only checked not to cause a deadlock.
 
 3 Rules
 =======
@@ -285,6 +294,15 @@ described in section 5.
        past a waiting request leaves a state that a later arrival of that
        request also reaches. The rule bounds the wait of an ordinary
        request, which is a fairness property.
+   * - Requests of one line admitted in handshake order (section 5.2)
+     - ``ADMIT_IN_LINE_ORDER``
+     - A writeback is admitted ahead of an older request of its line that
+       waits for a tracker (writeback_behind_waiting_read).
+   * - Rule R7, one address request per port at the ingress
+     - ``ONE_REQUEST_PER_PORT``
+     - No error. The rule only limits arrivals here. Its purpose, to keep
+       requests out of the wait of one held by rule R6, concerns the bound,
+       which the model does not check.
    * - Set closed until its victim is linked
      - ``CLOSE_SET_FOR_VICTIM``
      - No change at this size. The victim is linked in the cycle in which
@@ -336,7 +354,11 @@ with them, and the specification must state them.
 
 Table 6 gives the results measured by ``make model``. The two models run on
 two threads. The counterexample runs use one thread, so that each stops at the
-same first error every time. Each run is limited to 300 s.
+same first error every time. Each run is limited to 300 s. The runs were made
+on a machine shared with other builds (load average about 17 on eight cores),
+and took two to three times as long as on an idle machine, where the message
+model took 132 s and the pipeline model 59 s. The message model is then close
+to the limit.
 
 .. list-table:: Table 6. Model results
    :header-rows: 1
@@ -350,17 +372,17 @@ same first error every time. Each run is limited to 300 s.
    * - Message model
      - 6,611,500
      - 18,319,314
-     - 132 s
+     - 288 s
      - No error
    * - Pipeline model
      - 2,021,877
-     - 6,522,659
-     - 59 s
+     - 6,690,851
+     - 178 s
      - No error
    * - Message model without ``KEEP_WRITER_PRESENCE``
      - 68,842
      - 128,471
-     - 1 s
+     - 3 s
      - Counterexample
    * - Message model without ``RELEASE_AFTER_TAKE``
      - 17,907
@@ -370,26 +392,41 @@ same first error every time. Each run is limited to 300 s.
    * - Message model without ``CLEAN_UNIQUE_KEEPS_COPY``
      - 738,337
      - 1,559,542
-     - 21 s
+     - 30 s
      - Counterexample
    * - Message model without ``HOLD_UNTIL_ACK``
      - 9,775
      - 18,664
-     - 1 s
+     - 0 s
      - Counterexample
    * - Pipeline model without ``VICTIM_AHEAD_OF_IDLE``
      - 573,529
-     - 1,572,311
-     - 25 s
+     - 1,631,351
+     - 56 s
      - Counterexample
    * - Pipeline model without ``VICTIM_BEHIND_STARTED``
      - 96,240
-     - 208,725
-     - 3 s
+     - 222,189
+     - 7 s
+     - Counterexample
+   * - Pipeline model without ``ADMIT_IN_LINE_ORDER``
+     - 8,913
+     - 15,775
+     - 1 s
      - Counterexample
 
+The pipeline model reaches the same states as before line-ordered admission
+and rule R7 were added. Ports are symmetric, so two waiting requests of two
+ports give one state, and a writeback that would have passed an older request
+of its line leaves a state that is also reached when the writeback arrives
+first.
+
 Table 7 gives the runs with a rule removed that find nothing, made with
-``make -C model relaxed`` on one thread.
+``make -C model relaxed`` on one thread. The first three rows were measured
+on an idle machine before line-ordered admission and rule R7 were added, and
+have not been repeated since. The last row was measured on the loaded machine
+with the time limit raised (``LIMIT=1200``), because two requests of one port
+may then wait together and the state count almost doubles.
 
 .. list-table:: Table 7. Runs with a rule removed and no error
    :header-rows: 1
@@ -414,6 +451,11 @@ Table 7 gives the runs with a rule removed that find nothing, made with
      - 2,021,877
      - 6,522,659
      - 115 s
+     - No error
+   * - Pipeline model without ``ONE_REQUEST_PER_PORT``
+     - 3,905,133
+     - 12,768,319
+     - 840 s
      - No error
 
 5 Counterexamples
@@ -476,6 +518,12 @@ outcome with the rule in place and the outcome the model shows without it.
      - The victim of B waits behind the B request.
      - The victim is placed ahead, and it and the B request are active on
        B at once.
+   * - writeback_behind_waiting_read
+     - Two trackers are in use, so an ordinary request of line A waits at
+       the ingress for a tracker. A writeback of A from another port
+       arrives behind it.
+     - The writeback waits behind the ordinary request of its line.
+     - The writeback takes a reserved tracker and is admitted first.
 
 6 Running the models
 ====================
