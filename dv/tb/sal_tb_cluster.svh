@@ -502,7 +502,8 @@ class sal_tb_cluster extends sal_tb_requester;
     end
 
     keep_copy = record.pending != null && record.pending.opcode == OP_CLEAN_UNIQUE;
-    keep = policy == SNOOP_POLICY_KEEP || (policy == SNOOP_POLICY_RANDOM && rng.chance(50));
+    keep = policy inside {SNOOP_POLICY_KEEP, SNOOP_POLICY_QUIET} ||
+           (policy == SNOOP_POLICY_RANDOM && rng.chance(50));
     next = state;
 
     if (state != STATE_I) begin
@@ -581,13 +582,29 @@ class sal_tb_cluster extends sal_tb_requester;
     if (snoop.op == SNP_DVM_COMPLETE) dvm_complete_expected--;
     if (snoop.op == SNP_DVM_SYNC) begin
       sal_tb_request request = new(port, OP_DVM_COMPLETE, '0, 0, 0);
-      request.id  = 8'(rng.below(id_count));
+      request.id  = dvm_complete_id();
       snoop.reply = request;
       submit(request);
     end
   endfunction
 
+  // First ID from a random start that no line read of the port holds, and
+  // outside the range random line traffic draws from while it runs
+  function bit [7:0] dvm_complete_id();
+    int start = int'(rng.below(id_count));
+    for (int offset = 0; offset < 256; offset++) begin
+      bit [7:0] id = 8'(start + offset);
+      if ((traffic_enable || stream_enable) && int'(id) < id_count) continue;
+      if (!line_read_uses(id)) return id;
+    end
+    tb_fail($sformatf("%s: no ID left for a DVM Complete", name));
+    return '0;
+  endfunction
+
+  // QUIET keeps clean copies and returns no clean data, so a clean holder
+  // never ends a one-holder round
   function bit clean_data();
+    if (policy == SNOOP_POLICY_QUIET) return 1'b0;
     if (policy == SNOOP_POLICY_KEEP || policy == SNOOP_POLICY_PASS) return 1'b1;
     return rng.chance(clean_data_percent);
   endfunction

@@ -71,9 +71,21 @@ class sal_tb_io_master extends sal_tb_requester;
     read_half           = make_request(opcode, '0);
     write_half          = make_request(opcode, '0);
     write_half.is_write = 1'b1;
+    read_half.id        = barrier_id(read_half.id);
     write_half.id       = read_half.id;
     submit(read_half);
     submit(write_half);
+  endfunction
+
+  // Requester rule 9: both halves take an ID that no line request of the
+  // port holds on either channel, searched from the drawn one
+  function bit [7:0] barrier_id(bit [7:0] first);
+    for (int offset = 0; offset < 256; offset++) begin
+      bit [7:0] id = first + 8'(offset);
+      if (!line_read_uses(id) && !line_write_uses(id)) return id;
+    end
+    tb_fail($sformatf("%s: no ID left for a barrier", name));
+    return first;
   endfunction
 
   function bit barrier_outstanding();

@@ -35,7 +35,8 @@ package sal_tb_pkg;
   typedef enum int {
     SNOOP_POLICY_RANDOM,
     SNOOP_POLICY_KEEP,
-    SNOOP_POLICY_PASS
+    SNOOP_POLICY_PASS,
+    SNOOP_POLICY_QUIET
   } snoop_policy_e;
 
   // ==========================================================================

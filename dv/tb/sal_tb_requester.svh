@@ -92,6 +92,23 @@ class sal_tb_requester;
     return -1;
   endfunction
 
+  // A queued or outstanding line read of the port that uses the ID
+  function bit line_read_uses(bit [7:0] id);
+    foreach (ar_queue[index])
+    if (ar_queue[index].id == id && !is_mbd_op(ar_queue[index].opcode)) return 1'b1;
+    foreach (reads[index])
+    if (reads[index].id == id && !is_mbd_op(reads[index].opcode)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit line_write_uses(bit [7:0] id);
+    foreach (aw_queue[index])
+    if (aw_queue[index].id == id && !is_mbd_op(aw_queue[index].opcode)) return 1'b1;
+    foreach (writes[index])
+    if (writes[index].id == id && !is_mbd_op(writes[index].opcode)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function int outstanding();
     return ar_queue.size() + aw_queue.size() + reads.size() + writes.size();
   endfunction
@@ -138,9 +155,24 @@ class sal_tb_requester;
     request.issue_edge = current_edge;
     issued_count++;
     tb_trace($sformatf("issue %s", request.describe()));
+    check_dvm_id(request);
     if (request.is_write) writes.push_back(request);
     else reads.push_back(request);
     on_issue(request);
+  endfunction
+
+  // Requester rule 9: barrier and DVM responses are not ordered with line
+  // requests, so the two never share an ID on one channel while outstanding.
+  function void check_dvm_id(sal_tb_request request);
+    sal_tb_request open[$] = request.is_write ? writes : reads;
+    foreach (open[index])
+    if (open[index].id == request.id && is_mbd_op(open[index].opcode) != is_mbd_op(request.opcode))
+      tb_fail($sformatf(
+              "%s: %s shares its ID with outstanding %s",
+              name,
+              request.describe(),
+              open[index].describe()
+              ));
   endfunction
 
   function void w_beat_taken();

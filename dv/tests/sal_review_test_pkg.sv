@@ -17,20 +17,47 @@ package sal_review_test_pkg;
   localparam int SF_SETS = 2048;
   localparam int SF_WAYS = 16;
   localparam int MEM_WRITE_IDS = 16;
-  localparam int IO_LINE_LIMIT = 2;
+  localparam int IO_LINE_LIMIT = 1;
 
   // ==========================================================================
   // Progress bounds
   // ==========================================================================
 
-  // Terms of the Salado-HN Interface Specification, sections 6.2 and 6.3,
-  // with memory and snoops answering within 32 cycles.
+  // Memory and snoops answer within 32 cycles, as in the hammer conditions
+  // of the Salado-HN Interface Specification, section 6.3
   localparam int ADMISSION_WAIT = 30;
   localparam int MEMORY_LATENCY = 32;
+  localparam int SNOOP_LATENCY = 32;
   localparam int ACK_DELAY = 4;
   localparam int MISS_LATENCY = 6;
-  localparam int BOUND_ADMITTED = 1830;
-  localparam int BOUND_HELD = 3450;
+  localparam int HAMMER_BOUND = 1940;
+
+  // Section 6.2: t_A, then S for K lines in use, K_M of them with memory
+  // traffic and O outstanding requests per port, then T = (N + 1) x (S + t_A)
+  function automatic int admission_wait();
+    return 3 + (NUM_PORTS - 1) + NUM_IO_PORTS;
+  endfunction
+
+  function automatic int service_time(int lines, int memory_lines, int outstanding);
+    int lookup = 3 + 2 * (lines - 1);
+    int snoop_round = (lines - 1) + 2 + SNOOP_LATENCY;
+    int memory_access = (memory_lines - 1) + 6 + MEMORY_LATENCY;
+    int snoops_or_write = 2 * snoop_round > MEMORY_LATENCY ? 2 * snoop_round : MEMORY_LATENCY;
+    return lookup + snoops_or_write + memory_access + 4 * outstanding + ACK_DELAY;
+  endfunction
+
+  function automatic int progress_bound(int lines, int memory_lines, int outstanding);
+    int predecessors = NUM_CLUSTERS + NUM_IO_PORTS * (IO_LINE_LIMIT + 1) - 1;
+    return (predecessors + 1) * (service_time(lines, memory_lines, outstanding) + admission_wait());
+  endfunction
+
+  // The formula must give Table 28 for the terms of Table 27
+  function automatic void check_bound_formula();
+    int bound = progress_bound(8, 10, 8);
+    if (bound != HAMMER_BOUND)
+      tb_fail($sformatf(
+              "the bound formula gives %0d for the hammer terms, not %0d", bound, HAMMER_BOUND));
+  endfunction
 
   // ==========================================================================
   // Types and helpers
@@ -686,14 +713,87 @@ package sal_review_test_pkg;
   // I/O requests per line (rule R6)
   // ==========================================================================
 
+  // The line is released at the acknowledge of a cluster request and at the
+  // last R beat of an I/O read (Table 18)
+  function automatic longint release_edge(sal_tb_request request);
+    if (request.port < NUM_CLUSTERS) return request.ack_edge;
+    return request.done_edge;
+  endfunction
+
+  // Requests handshaken in different cycles are served in that order, and
+  // none shows a response before its older neighbour has released the line
+  function automatic void check_line_order(sal_tb_request requests[$], line_t line);
+    foreach (requests[older])
+    foreach (requests[younger]) begin
+      sal_tb_request first = requests[older];
+      sal_tb_request second = requests[younger];
+      if (first.issue_edge >= second.issue_edge) continue;
+      if (second.first_response_edge <= release_edge(first))
+        tb_fail($sformatf(
+                "line 0x%0h: %s answered at %0d before %s, handshaken earlier, released it at %0d",
+                line,
+                second.describe(),
+                second.first_response_edge,
+                first.describe(),
+                release_edge(
+                    first
+                )
+                ));
+    end
+  endfunction
+
+  // Rules R6 and R7 at one I/O port: at most IO_LINE_LIMIT requests of the
+  // line in the queue and one more at the ingress, and a request held by R6
+  // keeps the port closed until the request it waits for has released the line
+  function automatic void check_port_share(sal_tb_request requests[$], int port);
+    sal_tb_request own[$];
+
+    foreach (requests[index]) if (requests[index].port == port) own.push_back(requests[index]);
+    own.sort() with (item.issue_edge);
+    foreach (own[index]) begin
+      int open = 0;
+      foreach (own[other])
+      if (own[other].issue_edge <= own[index].issue_edge && release_edge(
+              own[other]
+          ) > own[index].issue_edge)
+        open++;
+      if (open > IO_LINE_LIMIT + 1)
+        tb_fail($sformatf(
+                "%s: %0d requests of the line handshaken and not released at %s",
+                port_name(
+                    port
+                ),
+                open,
+                own[index].describe()
+                ));
+      if (index + 2 < own.size() && own[index+1].issue_edge < release_edge(
+              own[index]
+          ) && own[index+2].issue_edge <= release_edge(
+              own[index]
+          ))
+        tb_fail($sformatf(
+                "%s: %s handshaken at %0d while %s was held behind %s",
+                port_name(
+                    port
+                ),
+                own[index+2].describe(),
+                own[index+2].issue_edge,
+                own[index+1].describe(),
+                own[index].describe()
+                ));
+    end
+  endfunction
+
   task automatic test_io_line_limit(sal_tb_env env);
     int            rounds = 4;
     int            burst = 6;
     line_t         hot_line = 34'h0_C100;
+    int            bound = progress_bound(2, 2, 8);
     longint        cluster_worst = 0;
     longint        io_worst = 0;
     sal_tb_request request;
 
+    check_bound_formula();
     env.memory.fast              = 1'b1;
     env.memory.fast_latency_min  = 16;
     env.memory.fast_latency_max  = 28;
@@ -703,38 +803,36 @@ package sal_review_test_pkg;
     start(env);
     settle(env);
 
-    // Bursts on one line, C0 handshaken after every I/O request
+    // Bursts on one line, C0 handshaken in the middle of them
     for (int round = 0; round < rounds; round++) begin
       line_t         line = 34'h0_C000 + line_t'(round);
-      sal_tb_request reads                              [$];
+      sal_tb_request requests                           [$];
 
       for (int io = 0; io < NUM_IO_PORTS; io++)
       for (int index = 0; index < burst; index++) begin
         request = new_request(io_port(io), OP_READ_ONCE, line, 8'(index));
         env.io[io].submit(request);
-        reads.push_back(request);
+        requests.push_back(request);
       end
       env.wait_edges(12 + round);
       request = env.cluster[0].make_request(OP_READ_SHARED, line);
       env.cluster[0].submit(request);
-      env.wait_acked(request);
-      foreach (reads[index]) env.wait_done(reads[index]);
+      requests.push_back(request);
+      foreach (requests[index]) env.wait_acked(requests[index]);
 
-      for (int io = 0; io < NUM_IO_PORTS; io++) begin
-        int port = io_port(io);
-        int ahead = 0;
-        foreach (reads[index])
-        if (reads[index].port == port && reads[index].done_edge < request.first_response_edge)
-          ahead++;
-        tb_note($sformatf("round %0d: %0d reads of IO%0d served ahead of C0", round, ahead, io));
-        if (ahead > IO_LINE_LIMIT)
-          tb_fail($sformatf(
-                  "IO%0d had %0d reads of line 0x%0h served ahead of a later ReadShared from C0",
-                  io,
-                  ahead,
-                  line
+      check_line_order(requests, line);
+      for (int io = 0; io < NUM_IO_PORTS; io++) check_port_share(requests, io_port(io));
+      foreach (requests[index]) begin
+        longint took = requests[index].done_edge - requests[index].issue_edge;
+        if (took > longint'(bound))
+          tb_fail($sformatf("%s took %0d cycles, above %0d", requests[index].describe(), took, bound
                   ));
       end
+      tb_note($sformatf(
+              "round %0d: C0 answered %0d cycles after its handshake",
+              round,
+              request.done_edge - request.issue_edge
+              ));
       give_back(env, 0, line);
     end
 
@@ -762,13 +860,11 @@ package sal_review_test_pkg;
 
     for (int io = 0; io < NUM_IO_PORTS; io++)
       if (env.io[io].max_completion > io_worst) io_worst = env.io[io].max_completion;
-    $display("IO_LINE_LIMIT cluster_max=%0d bound=%0d io_max=%0d io_bound=%0d", cluster_worst,
-             BOUND_ADMITTED, io_worst, BOUND_HELD);
-    if (cluster_worst > longint'(BOUND_ADMITTED))
-      tb_fail($sformatf(
-              "C0 waited %0d cycles on the hot line, above %0d", cluster_worst, BOUND_ADMITTED));
-    if (io_worst > longint'(BOUND_HELD))
-      tb_fail($sformatf("an I/O read took %0d cycles, above %0d", io_worst, BOUND_HELD));
+    $display("IO_LINE_LIMIT cluster_max=%0d io_max=%0d bound=%0d", cluster_worst, io_worst, bound);
+    if (cluster_worst > longint'(bound))
+      tb_fail($sformatf("C0 waited %0d cycles on the hot line, above %0d", cluster_worst, bound));
+    if (io_worst > longint'(bound))
+      tb_fail($sformatf("an I/O read took %0d cycles, above %0d", io_worst, bound));
     env.finish();
   endtask
 
@@ -1206,26 +1302,490 @@ package sal_review_test_pkg;
   endtask
 
   // ==========================================================================
+  // Waits outside the progress bound (DR19 to DR21)
+  // ==========================================================================
+
+  // Every snoop answers 28 cycles after AC with its CD beats by 32, memory
+  // ends its R burst by 32 and clusters acknowledge after 4
+  function automatic void slow_answers(sal_tb_env env);
+    env.memory.fast              = 1'b1;
+    env.memory.fast_latency_min  = 28;
+    env.memory.fast_latency_max  = 28;
+    env.memory.write_latency_min = 28;
+    env.memory.write_latency_max = 28;
+    env.set_snoop_delay(28, 28);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].ack_delay_min  = ACK_DELAY;
+      env.cluster[cluster].ack_delay_max  = ACK_DELAY;
+      env.cluster[cluster].keep_snoop_log = 1'b0;
+    end
+  endfunction
+
+  // C2 and C3 share the line and then answer without clean data, so every
+  // ReadOnce of it takes two snoop rounds and a memory read
+  task automatic two_quiet_holders(sal_tb_env env, line_t line);
+    sal_tb_request request;
+    env.cluster[2].policy = SNOOP_POLICY_KEEP;
+    env.cluster[3].policy = SNOOP_POLICY_KEEP;
+    read_shared(env, 2, line, request);
+    read_shared(env, 3, line, request);
+    env.cluster[2].policy = SNOOP_POLICY_QUIET;
+    env.cluster[3].policy = SNOOP_POLICY_QUIET;
+  endtask
+
+  // ReadOnce from IO1 and IO2, two each, and from the clusters from
+  // first_cluster to C1
+  function automatic void fill_line(sal_tb_env env, line_t line, int id_base, int first_cluster,
+                                    ref sal_tb_request requests[$]);
+    sal_tb_request request;
+    for (int io = 1; io < NUM_IO_PORTS; io++)
+    for (int index = 0; index < 2; index++) begin
+      request = new_request(io_port(io), OP_READ_ONCE, line, 8'(id_base + index));
+      env.io[io].submit(request);
+      requests.push_back(request);
+    end
+    for (int cluster = first_cluster; cluster < 2; cluster++) begin
+      request = env.cluster[cluster].make_request(OP_READ_ONCE, line);
+      env.cluster[cluster].submit(request);
+      requests.push_back(request);
+    end
+  endfunction
+
+  // The cluster model issues maintenance only from Invalid, so the
+  // CleanShared of a holder is built here. It snoops the other holder once.
+  function automatic void holder_clean_shared(sal_tb_env env, int cluster, line_t line,
+                                              bit [7:0] id, ref sal_tb_request requests[$]);
+    sal_tb_cache_line record = env.cluster[cluster].line_record(line);
+    sal_tb_request    request = new_request(cluster, OP_CLEAN_SHARED, line, id, 0, 0);
+    record.pending = request;
+    record.last    = request;
+    env.cluster[cluster].submit(request);
+    requests.push_back(request);
+  endfunction
+
+  // DR19. IO0 queues A1 on line A behind eight requests of the other ports
+  // and A2 behind A1, which rule R6 holds, so B1 on line B waits with its
+  // VALID high until A1 has released line A. Line B is filled when A1 reads
+  // memory, so B1 then waits behind a full queue again. The section 6.2
+  // bound is applied from the first VALID.
+  task automatic test_held_port_wait(sal_tb_env env);
+    int     bound = progress_bound(2, 2, 4);
+    longint worst = 0;
+    longint worst_before = 0;
+    string  worst_request = "none";
+
+    check_bound_formula();
+    slow_answers(env);
+    start(env);
+    settle(env);
+
+    for (int round = 0; round < 4; round++) begin
+      line_t         line_a = 34'h0_E100 + line_t'(4 * round);
+      line_t         line_b = line_a + 1;
+      sal_tb_request fill_a                                   [$];
+      sal_tb_request fill_b                                   [$];
+      sal_tb_request all                                      [$];
+      sal_tb_request first;
+      sal_tb_request held;
+      sal_tb_request measured;
+      longint        start_edge;
+      int            reads_before;
+
+      // Answers without data may take 30 cycles, those with data 28
+      env.set_snoop_delay(28, 28);
+      two_quiet_holders(env, line_a);
+      two_quiet_holders(env, line_b);
+      env.set_snoop_delay(SNOOP_LATENCY - 2, SNOOP_LATENCY - 2);
+      reads_before = memory_reads_of(env, line_a);
+      fill_line(env, line_a, 0, 0, fill_a);
+      holder_clean_shared(env, 2, line_a, 8'h4, fill_a);
+      holder_clean_shared(env, 3, line_a, 8'h4, fill_a);
+      foreach (fill_a[index]) wait_issued(env, fill_a[index]);
+      first    = new_request(io_port(0), OP_READ_ONCE, line_a, 8'h0);
+      held     = new_request(io_port(0), OP_READ_ONCE, line_a, 8'h1);
+      measured = new_request(io_port(0), OP_READ_ONCE, line_b, 8'h2);
+      env.io[0].submit(first);
+      env.io[0].submit(held);
+      env.io[0].submit(measured);
+
+      // Line B fills once A1 has made its memory read, the last of line A
+      wait_issued(env, first);
+      start_edge = current_edge;
+      while (memory_reads_of(
+          env, line_a
+      ) - reads_before < 7) begin
+        env.wait_edges(1);
+        check_timeout(start_edge, 10000, "A1 made no memory read");
+      end
+      fill_line(env, line_b, 2, 0, fill_b);
+      holder_clean_shared(env, 2, line_b, 8'h5, fill_b);
+      holder_clean_shared(env, 3, line_b, 8'h5, fill_b);
+
+      all = {fill_a, fill_b};
+      all.push_back(first);
+      all.push_back(held);
+      all.push_back(measured);
+      foreach (all[index]) env.wait_acked(all[index]);
+
+      // Rules R6 and R7 keep the port of IO0 closed until A1 releases line A
+      if (measured.issue_edge <= first.done_edge)
+        tb_fail($sformatf(
+                "%s handshaken at %0d, before %s released line A at %0d",
+                measured.describe(),
+                measured.issue_edge,
+                first.describe(),
+                first.done_edge
+                ));
+      foreach (all[index]) begin
+        longint from_valid = all[index].done_edge - all[index].addr_valid_edge;
+        longint waited = all[index].issue_edge - all[index].addr_valid_edge;
+        if (all[index].done_edge - all[index].issue_edge > longint'(bound))
+          tb_fail($sformatf(
+                  "%s took %0d cycles from its handshake, above %0d",
+                  all[index].describe(),
+                  all[index].done_edge - all[index].issue_edge,
+                  bound
+                  ));
+        if (from_valid > worst) begin
+          worst         = from_valid;
+          worst_before  = waited;
+          worst_request = all[index].describe();
+        end
+      end
+      tb_note($sformatf(
+              "round %0d: B1 valid %0d, handshake %0d, answered %0d, A1 released %0d",
+              round,
+              measured.addr_valid_edge,
+              measured.issue_edge,
+              measured.done_edge,
+              first.done_edge
+              ));
+      for (int cluster = 2; cluster < NUM_CLUSTERS; cluster++) begin
+        give_back(env, cluster, line_a);
+        give_back(env, cluster, line_b);
+      end
+    end
+
+    $display("HELD_PORT_WAIT max_from_valid=%0d before_handshake=%0d bound=%0d", worst,
+             worst_before, bound);
+    tb_note($sformatf("slowest from VALID: %s", worst_request));
+    if (worst > longint'(bound))
+      tb_fail($sformatf(
+              "%s took %0d cycles from its first VALID, %0d of them before its handshake, above %0d",
+              worst_request,
+              worst,
+              worst_before,
+              bound
+              ));
+    env.finish();
+  endtask
+
+  // DR20. C1 and C2 share lines B0 to B7, C1 answers at once with data and C2
+  // after 28 cycles without. C0 reads them unique one after another, so the
+  // last beat of each response waits for C2 with the R channel of C0 taken.
+  // ReadShared requests of C0 to idle lines in between must still answer
+  // within t_A + S of their handshake (section 6.2, steps 1 and 4).
+  task automatic test_collation_holds_r(sal_tb_env env);
+    int            count = 8;
+    sal_tb_request unique_reads           [$];
+    sal_tb_request plain_reads            [$];
+    sal_tb_request request;
+    int            most_outstanding = 0;
+    int            limit;
+    longint        worst = 0;
+    longint        longest_hold = 0;
+    longint        hold_start = -1;
+    string         worst_request = "none";
+
+    slow_answers(env);
+    start(env);
+    settle(env);
+    env.cluster[1].policy = SNOOP_POLICY_KEEP;
+    env.cluster[2].policy = SNOOP_POLICY_KEEP;
+    for (int index = 0; index < count; index++) begin
+      read_shared(env, 1, 34'h0_E400 + line_t'(index), request);
+      read_shared(env, 2, 34'h0_E400 + line_t'(index), request);
+    end
+    env.cluster[1].snoop_delay_min = 1;
+    env.cluster[1].snoop_delay_max = 1;
+    env.cluster[2].policy          = SNOOP_POLICY_QUIET;
+
+    fork
+      begin
+        for (int index = 0; index < count; index++) begin
+          request    = env.cluster[0].make_request(OP_READ_UNIQUE, 34'h0_E400 + line_t'(index));
+          request.id = 8'(index);
+          env.cluster[0].submit(request);
+          unique_reads.push_back(request);
+          env.wait_edges(6);
+          request    = env.cluster[0].make_request(OP_READ_SHARED, 34'h0_E500 + line_t'(index));
+          request.id = 8'(16 + index);
+          env.cluster[0].submit(request);
+          plain_reads.push_back(request);
+          env.wait_edges(18);
+        end
+      end
+      begin
+        virtual sal_tb_port_if port_if = port_vif[0];
+        while (plain_reads.size() < count || !plain_reads[count-1].done) begin
+          env.wait_edges(1);
+          if (env.cluster[0].reads.size() > most_outstanding)
+            most_outstanding = env.cluster[0].reads.size();
+          // R beats stopped inside a burst
+          if (env.cluster[0].current_read != null && !port_if.r_valid_q) begin
+            if (hold_start < 0) hold_start = current_edge;
+            if (current_edge - hold_start > longest_hold) longest_hold = current_edge - hold_start;
+          end else begin
+            hold_start = -1;
+          end
+        end
+      end
+    join
+    foreach (unique_reads[index]) env.wait_acked(unique_reads[index]);
+    foreach (plain_reads[index]) env.wait_acked(plain_reads[index]);
+
+    limit = admission_wait() + service_time(2 * count, count, most_outstanding);
+    foreach (plain_reads[index]) begin
+      longint took = plain_reads[index].done_edge - plain_reads[index].issue_edge;
+      if (took > worst) begin
+        worst         = took;
+        worst_request = plain_reads[index].describe();
+      end
+    end
+    $display("COLLATION_HOLDS_R max_read=%0d limit=%0d longest_hold=%0d outstanding=%0d", worst,
+             limit, longest_hold, most_outstanding);
+    if (longest_hold == 0) tb_fail("no response of C0 held its R channel");
+    if (worst > longint'(limit))
+      tb_fail($sformatf(
+              "%s took %0d cycles on an idle line, above t_A + S = %0d", worst_request, worst, limit
+              ));
+    env.finish();
+  endtask
+
+  // DR21. IO0 has a WriteUnique queued on line A behind a full queue and a
+  // ReadOnce held by rule R6. A ReadShared of C0 to line A then waits at the
+  // ingress behind the held request, and C0 must send the DVM Complete for
+  // the Sync of C1 meanwhile. The DVM Complete is held to the section 6.2
+  // bound from its first VALID.
+  task automatic test_dvm_complete_behind_held(sal_tb_env env);
+    int            bound = progress_bound(1, 1, 4);
+    line_t         line = 34'h0_E600;
+    sal_tb_request fill                            [$];
+    sal_tb_request write;
+    sal_tb_request held;
+    sal_tb_request blocked;
+    sal_tb_request sync;
+    sal_tb_request complete;
+    sal_tb_snoop   finish_snoop;
+    longint        start_edge;
+    longint        from_valid;
+    longint        write_taken = -1;
+    int            origin_log;
+
+    slow_answers(env);
+    env.cluster[1].keep_snoop_log = 1'b1;
+    start(env);
+    settle(env);
+    two_quiet_holders(env, line);
+
+    fill_line(env, line, 0, 1, fill);
+    env.wait_edges(2);
+    write = new_request(io_port(0), OP_WRITE_UNIQUE, line, 8'h0, 1, 2);
+    write.write_data = env.io[0].rng.line_data();
+    write.write_strobe = beat_mask(1, 2);
+    held = new_request(io_port(0), OP_READ_ONCE, line, 8'h1);
+    env.io[0].submit(write);
+    wait_issued(env, write);
+    env.io[0].submit(held);
+    wait_issued(env, held);
+
+    // C0 joins the line behind the held request, then C1 sends its Sync
+    blocked = env.cluster[0].make_request(OP_READ_SHARED, line);
+    env.cluster[0].submit(blocked);
+    wait_issued(env, blocked);
+    origin_log = env.cluster[1].snoop_log.size();
+    sync       = new_request(1, OP_DVM_SYNC, '0, SYNC_ID, 0, 0);
+    env.cluster[1].submit(sync);
+    wait_dvm_complete_queued(env, 0, complete);
+    wait_issued(env, complete, 10000);
+    env.wait_done(complete);
+    env.wait_acked(sync);
+
+    start_edge   = current_edge;
+    finish_snoop = null;
+    while (finish_snoop == null) begin
+      env.wait_edges(1);
+      finish_snoop = find_snoop_op(env, 1, SNP_DVM_COMPLETE, origin_log);
+      check_timeout(start_edge, 10000, "C1 got no SNP_DVM_COMPLETE");
+    end
+    foreach (fill[index]) env.wait_acked(fill[index]);
+    env.wait_done(write);
+    env.wait_done(held);
+    env.wait_acked(blocked);
+
+    // C0 takes the DVM Complete only once its ReadShared is admitted, which
+    // follows the held read, which waits until the write has been taken
+    foreach (env.memory.write_log[index])
+      if (env.memory.write_log[index].line == line && write_taken < 0)
+        write_taken = env.memory.write_log[index].accept_edge;
+    if (write_taken < 0) tb_fail("the WriteUnique of IO0 never reached memory");
+    if (complete.issue_edge <= write_taken)
+      tb_fail($sformatf(
+              "C0 handshook its DVM Complete at %0d, before the write of IO0 was taken at %0d",
+              complete.issue_edge,
+              write_taken
+              ));
+
+    from_valid = complete.done_edge - complete.addr_valid_edge;
+    $display(
+        "DVM_COMPLETE_BEHIND_HELD from_valid=%0d before_handshake=%0d sync_to_complete=%0d bound=%0d",
+        from_valid, complete.issue_edge - complete.addr_valid_edge,
+        finish_snoop.valid_edge - sync.issue_edge, bound);
+    if (complete.issue_edge <= blocked.issue_edge)
+      tb_fail("the DVM Complete of C0 was not behind its held ReadShared");
+    if (from_valid > longint'(bound))
+      tb_fail($sformatf(
+              "the DVM Complete of C0 took %0d cycles from its first VALID, above %0d",
+              from_valid,
+              bound
+              ));
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) give_back(env, cluster, line);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Writeback behind an older request of its line (section 5.2)
+  // ==========================================================================
+
+  // The pipeline model's counterexample for line-ordered admission. I/O reads
+  // that memory does not take fill the ordinary trackers, so a ReadShared of
+  // C0 to line A waits at the ingress for a tracker. A WriteBack of A from C1
+  // follows. Writebacks may use the reserved trackers, but this one must stay
+  // behind the ReadShared, which is then served first and snoops C1.
+  task automatic test_writeback_behind_waiting_read(sal_tb_env env);
+    line_t         line = 34'h0_EA00;
+    int            fillers = NUM_TRACKERS - NUM_RESERVED + 1;
+    sal_tb_request blockers                                  [$];
+    sal_tb_request read;
+    sal_tb_request writeback;
+    int            index = 0;
+
+    start(env);
+    settle(env);
+    env.cluster[1].policy = SNOOP_POLICY_PASS;
+    make_unique(env, 1, line, 1'b1);
+
+    env.memory.ar_ready_percent = 0;
+    while (blockers.size() < fillers) begin
+      int io = index % NUM_IO_PORTS;
+      sal_tb_request request = new_request(
+          io_port(io), OP_READ_ONCE, 34'h0_EB00 + line_t'(index), 8'(index / NUM_IO_PORTS)
+      );
+      env.io[io].submit(request);
+      blockers.push_back(request);
+      index++;
+    end
+    foreach (blockers[index]) wait_issued(env, blockers[index]);
+
+    read = env.cluster[0].make_request(OP_READ_SHARED, line);
+    env.cluster[0].submit(read);
+    wait_issued(env, read);
+    writeback = env.cluster[1].make_request(OP_WRITE_BACK, line);
+    env.cluster[1].submit(writeback);
+    wait_issued(env, writeback);
+    env.wait_edges(100);
+
+    env.memory.ar_ready_percent = 100;
+    env.wait_acked(read);
+    env.wait_acked(writeback);
+    foreach (blockers[index]) env.wait_done(blockers[index]);
+    tb_note($sformatf(
+            "ReadShared answered at %0d, WriteBack at %0d",
+            read.first_response_edge,
+            writeback.first_response_edge
+            ));
+    if (writeback.first_response_edge < read.first_response_edge)
+      tb_fail($sformatf(
+              "%s, handshaken after %s, was answered first", writeback.describe(), read.describe()
+              ));
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // DVM Complete IDs (requester rule 9)
+  // ==========================================================================
+
+  // C0 has reads outstanding on every ID its line traffic uses when the Sync
+  // of C1 reaches it. Its DVM Complete must take another ID, or its R beat
+  // would be taken for part of a read.
+  task automatic test_dvm_complete_id(sal_tb_env env);
+    env.memory.fast = 1'b0;
+    start(env);
+    settle(env);
+
+    for (int round = 0; round < 6; round++) begin
+      sal_tb_request reads[$];
+      sal_tb_request sync;
+      sal_tb_request complete;
+
+      for (int index = 0; index < env.cluster[0].id_count; index++) begin
+        line_t         line = 34'h0_E800 + line_t'(8 * round) + line_t'(index);
+        sal_tb_request request = env.cluster[0].make_request(OP_READ_SHARED, line);
+        request.id = 8'(index);
+        env.cluster[0].submit(request);
+        reads.push_back(request);
+      end
+      foreach (reads[index]) wait_issued(env, reads[index]);
+
+      sync = new_request(1, OP_DVM_SYNC, line_t'(round), SYNC_ID, 0, 0);
+      env.cluster[1].submit(sync);
+      wait_dvm_complete_queued(env, 0, complete);
+      wait_issued(env, complete);
+      foreach (reads[index])
+      if (reads[index].done_edge >= 0 && reads[index].done_edge < complete.issue_edge)
+        tb_fail($sformatf(
+                "%s ended before the DVM Complete, so no ID was in use", reads[index].describe()));
+      tb_note($sformatf(
+              "round %0d: DVM Complete on ID 0x%0h with IDs 0 to %0d in use",
+              round,
+              complete.id,
+              env.cluster[0].id_count - 1
+              ));
+      env.wait_done(complete);
+      env.wait_acked(sync);
+      foreach (reads[index]) env.wait_acked(reads[index]);
+      env.wait_idle();
+      foreach (reads[index]) give_back(env, 0, reads[index].line);
+    end
+    env.finish();
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
   task automatic run_review_test(input string name, input sal_tb_env env, output bit found);
     found = 1'b1;
     case (name)
-      "posted_write_before_release": test_posted_write_before_release(env);
-      "writeunique_keeps_copy":      test_writeunique_keeps_copy(env);
-      "same_id_victim":              test_same_id_victim(env);
-      "writeback_flood":             test_writeback_flood(env);
-      "dvm_sync_drain":              test_dvm_sync_drain(env);
-      "io_line_limit":               test_io_line_limit(env);
-      "readclean_hit_ud_memory":     test_readclean_hit_ud(env);
-      "readunique_slow_snoop":       test_readunique_slow_snoop(env);
-      "drain_writeback":             test_drain_writeback(env);
-      "victim_nosnoop":              test_victim_nosnoop(env);
-      "forward_offsets":             test_forward_offsets(env);
-      "cleanunique_lost_copy_queue": test_cleanunique_lost_copy(env);
-      "victim_reserve":              test_victim_reserve(env);
-      default:                       found = 1'b0;
+      "posted_write_before_release":   test_posted_write_before_release(env);
+      "writeunique_keeps_copy":        test_writeunique_keeps_copy(env);
+      "same_id_victim":                test_same_id_victim(env);
+      "writeback_flood":               test_writeback_flood(env);
+      "dvm_sync_drain":                test_dvm_sync_drain(env);
+      "io_line_limit":                 test_io_line_limit(env);
+      "readclean_hit_ud_memory":       test_readclean_hit_ud(env);
+      "readunique_slow_snoop":         test_readunique_slow_snoop(env);
+      "drain_writeback":               test_drain_writeback(env);
+      "victim_nosnoop":                test_victim_nosnoop(env);
+      "forward_offsets":               test_forward_offsets(env);
+      "cleanunique_lost_copy_queue":   test_cleanunique_lost_copy(env);
+      "victim_reserve":                test_victim_reserve(env);
+      "held_port_wait":                test_held_port_wait(env);
+      "collation_holds_r":             test_collation_holds_r(env);
+      "dvm_complete_behind_held":      test_dvm_complete_behind_held(env);
+      "dvm_complete_id":               test_dvm_complete_id(env);
+      "writeback_behind_waiting_read": test_writeback_behind_waiting_read(env);
+      default:                         found = 1'b0;
     endcase
   endtask
 
