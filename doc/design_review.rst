@@ -255,7 +255,11 @@ were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
      - High
      - None yet. The held request must stop blocking its port, or the bound
        must be counted from VALID. Listed as a known issue.
-     - None yet. hammer_held_io measures from the handshake.
+     - held_port_wait (make test) measures from the first VALID against the
+       section 6.2 bound for its terms (1,460 cycles). The port of IO0 stays
+       closed until A1 releases line A, and the request behind it took 1,164
+       cycles, 327 of them before its handshake. The bound was not exceeded
+       at these service times.
    * - DR20
      - C0 sends ReadUnique to line B. C1 returns data at once and C2 answers
        39 cycles after its AC. Beats 0 to 2 go out and the last beat waits
@@ -266,7 +270,10 @@ were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
      - High
      - None yet. A response could start only once its snoops are collated,
        unless the R channel is idle. Listed as a known issue.
-     - None yet.
+     - collation_holds_r (make test). The R channel of C0 was held for up
+       to 23 cycles, and ReadShared responses of C0 to idle lines stayed
+       within t_A + S of their handshake (39 cycles against 208). The fault
+       was not shown at the ports.
    * - DR21
      - IO0 has a write queued on line A and a second request held by rule
        R6. A ReadShared of C0 to line A waits at the ingress behind it, and
@@ -275,7 +282,10 @@ were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
      - Medium
      - None yet. DVM Complete could be taken while a request of the port is
        held. Listed as a known issue.
-     - None yet.
+     - dvm_complete_behind_held (make test). The DVM Complete of C0 waited
+       322 cycles before its handshake and the Sync of C1 took 365 cycles to
+       its ``SNP_DVM_COMPLETE``, within the section 6.2 bound from the first
+       VALID (1,410 cycles). The specification gives no bound for a Sync.
    * - DR22
      - A victim placed ahead of a queued request, a writeback that passes a
        request waiting for a tracker, and a head waiting for the response of
