@@ -255,11 +255,10 @@ were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
      - High
      - None yet. The held request must stop blocking its port, or the bound
        must be counted from VALID. Listed as a known issue.
-     - held_port_wait (make test) measures from the first VALID against the
-       section 6.2 bound for its terms (1,460 cycles). The port of IO0 stays
-       closed until A1 releases line A, and the request behind it took 1,164
-       cycles, 327 of them before its handshake. The bound was not exceeded
-       at these service times.
+     - held_port_wait (make test, known issue) measures from the first
+       VALID against the section 6.2 bound for its terms (1,460 cycles). The
+       port of IO0 stays closed until A1 releases line A, and the request
+       behind it took 1,478 cycles, 641 of them before its handshake.
    * - DR20
      - C0 sends ReadUnique to line B. C1 returns data at once and C2 answers
        39 cycles after its AC. Beats 0 to 2 go out and the last beat waits

@@ -1333,13 +1333,13 @@ package sal_review_test_pkg;
     env.cluster[3].policy = SNOOP_POLICY_QUIET;
   endtask
 
-  // ReadOnce from IO1 and IO2, two each, and from the clusters from
+  // ReadOnce from IO1 and IO2, per_port each, and from the clusters from
   // first_cluster to C1
-  function automatic void fill_line(sal_tb_env env, line_t line, int id_base, int first_cluster,
-                                    ref sal_tb_request requests[$]);
+  function automatic void fill_line(sal_tb_env env, line_t line, int id_base, int per_port,
+                                    int first_cluster, ref sal_tb_request requests[$]);
     sal_tb_request request;
     for (int io = 1; io < NUM_IO_PORTS; io++)
-    for (int index = 0; index < 2; index++) begin
+    for (int index = 0; index < per_port; index++) begin
       request = new_request(io_port(io), OP_READ_ONCE, line, 8'(id_base + index));
       env.io[io].submit(request);
       requests.push_back(request);
@@ -1363,9 +1363,9 @@ package sal_review_test_pkg;
     requests.push_back(request);
   endfunction
 
-  // DR19. IO0 queues A1 on line A behind eight requests of the other ports
-  // and A2 behind A1, which rule R6 holds, so B1 on line B waits with its
-  // VALID high until A1 has released line A. Line B is filled when A1 reads
+  // DR19. IO0 queues A1 on line A behind one request of each other port and
+  // A2 behind A1, which rule R6 holds, so B1 on line B waits with its VALID
+  // high until A1 has released line A. Line B is filled when A1 reads
   // memory, so B1 then waits behind a full queue again. The section 6.2
   // bound is applied from the first VALID.
   task automatic test_held_port_wait(sal_tb_env env);
@@ -1390,6 +1390,7 @@ package sal_review_test_pkg;
       sal_tb_request measured;
       longint        start_edge;
       int            reads_before;
+      int            line_a_reads;
 
       // Answers without data may take 30 cycles, those with data 28
       env.set_snoop_delay(28, 28);
@@ -1397,7 +1398,8 @@ package sal_review_test_pkg;
       two_quiet_holders(env, line_b);
       env.set_snoop_delay(SNOOP_LATENCY - 2, SNOOP_LATENCY - 2);
       reads_before = memory_reads_of(env, line_a);
-      fill_line(env, line_a, 0, 0, fill_a);
+      line_a_reads = 0;
+      fill_line(env, line_a, 0, 1, 0, fill_a);
       holder_clean_shared(env, 2, line_a, 8'h4, fill_a);
       holder_clean_shared(env, 3, line_a, 8'h4, fill_a);
       foreach (fill_a[index]) wait_issued(env, fill_a[index]);
@@ -1408,16 +1410,15 @@ package sal_review_test_pkg;
       env.io[0].submit(held);
       env.io[0].submit(measured);
 
-      // Line B fills once A1 has made its memory read, the last of line A
-      wait_issued(env, first);
+      // Line B fills once A1 has made its memory read
+      wait_issued(env, held);
       start_edge = current_edge;
-      while (memory_reads_of(
-          env, line_a
-      ) - reads_before < 7) begin
+      while (line_a_reads < 5) begin
         env.wait_edges(1);
+        line_a_reads = memory_reads_of(env, line_a) - reads_before;
         check_timeout(start_edge, 10000, "A1 made no memory read");
       end
-      fill_line(env, line_b, 2, 0, fill_b);
+      fill_line(env, line_b, 2, 2, 0, fill_b);
       holder_clean_shared(env, 2, line_b, 8'h5, fill_b);
       holder_clean_shared(env, 3, line_b, 8'h5, fill_b);
 
@@ -1588,7 +1589,7 @@ package sal_review_test_pkg;
     settle(env);
     two_quiet_holders(env, line);
 
-    fill_line(env, line, 0, 1, fill);
+    fill_line(env, line, 0, 2, 1, fill);
     env.wait_edges(2);
     write = new_request(io_port(0), OP_WRITE_UNIQUE, line, 8'h0, 1, 2);
     write.write_data = env.io[0].rng.line_data();

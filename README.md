@@ -123,6 +123,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | No layout | `make pnr` is not built, and the tracker table must first come under 40,000 cells. |
 | Full-size synthesis out of date | The last `make synth SIZE=full` ran on the design before the area, ordering and error changes: 435,065 cells (tracker table 190,976, line data buffer 134,286) and +284.5 ps worst setup slack before placement. The present design has not been synthesized at full size. |
 | Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed two High faults: rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. The measured maxima are 379 and 872 cycles. |
+| held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
 | DVM Complete behind a held request | A cluster whose AR waits at the ingress behind a request held by rule R6 cannot send the DVM Complete that another cluster's Sync waits for (design review DR21). |
 | `make formal` does not pass in full | On a heavily loaded machine only the races task (depth 19) and the completion task run alone (bound 28 cycles at depth 32) passed. The other tasks timed out, and their run time on an idle machine has not been measured. Formal is not in CI for that reason. |
 | Completion proof is shallow | It shows a 28-cycle bound to depth 32, which covers only the first requests after reset, not the bound of the specification. |
