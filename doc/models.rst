@@ -354,11 +354,11 @@ with them, and the specification must state them.
 
 Table 6 gives the results measured by ``make model``. The two models run on
 two threads. The counterexample runs use one thread, so that each stops at the
-same first error every time. Each run is limited to 300 s. The runs were made
-on a machine shared with other builds (load average about 17 on eight cores),
-and took two to three times as long as on an idle machine, where the message
-model took 132 s and the pipeline model 59 s. The message model is then close
-to the limit.
+same first error every time. Each run is limited to 300 s. The whole target
+took 408 s on a machine shared with other builds (load average about 19 on
+eight cores), where each run takes up to twice as long as on an idle machine.
+On an idle machine the message model took 132 s and the pipeline model 59 s,
+before line-ordered admission and rule R7 were added.
 
 .. list-table:: Table 6. Model results
    :header-rows: 1
@@ -372,47 +372,47 @@ to the limit.
    * - Message model
      - 6,611,500
      - 18,319,314
-     - 288 s
+     - 198 s
      - No error
    * - Pipeline model
      - 2,021,877
      - 6,690,851
-     - 178 s
+     - 100 s
      - No error
    * - Message model without ``KEEP_WRITER_PRESENCE``
      - 68,842
      - 128,471
-     - 3 s
+     - 1 s
      - Counterexample
    * - Message model without ``RELEASE_AFTER_TAKE``
      - 17,907
      - 31,082
-     - 1 s
+     - 0 s
      - Counterexample
    * - Message model without ``CLEAN_UNIQUE_KEEPS_COPY``
      - 738,337
      - 1,559,542
-     - 30 s
+     - 19 s
      - Counterexample
    * - Message model without ``HOLD_UNTIL_ACK``
      - 9,775
      - 18,664
-     - 0 s
+     - 1 s
      - Counterexample
    * - Pipeline model without ``VICTIM_AHEAD_OF_IDLE``
      - 573,529
      - 1,631,351
-     - 56 s
+     - 29 s
      - Counterexample
    * - Pipeline model without ``VICTIM_BEHIND_STARTED``
      - 96,240
      - 222,189
-     - 7 s
+     - 3 s
      - Counterexample
    * - Pipeline model without ``ADMIT_IN_LINE_ORDER``
      - 8,913
      - 15,775
-     - 1 s
+     - 0 s
      - Counterexample
 
 The pipeline model reaches the same states as before line-ordered admission
