@@ -292,3 +292,76 @@ were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
      - Rule R7 now states that a refused request is admitted to a tracker
        for its error response, which releases the port.
      - error_read_lengths and error_write_drain (make test).
+
+4 Review of the memory ports, line buffer and ingress
+=====================================================
+
+Three changes were reviewed against the Salado-HN Interface Specification
+(sections 2.4, 2.8, 5, 6 and 8), the requirements, the architecture and the
+AMBA AXI and ACE Protocol Specification (sections A3.1.1 and A3.3.1). They are
+the four-slot request queue of the memory ports, the replay register and
+credited R streams of the line data buffer, and the ingress with one address
+register per port. The RTL of sal_mem_port, sal_mem_queue, sal_data_buffer,
+sal_data_r_stream, sal_ingress and sal_age_matrix was read in full, together
+with the parts of sal_tracker_table, sal_tracker_alloc, sal_mbd and
+sal_snoop_engine that drive these units (stream pick and room, port release,
+sal_mbd streams, the data write of the first snoop response). The other common
+blocks (FIFO, skid buffer, arbiter, RAM models) and the rest of the tracker
+table were not read. Cases were worked cycle by cycle by hand, two
+top-level tests were added, and one Yosys cone check was run on sal_ingress.
+
+No fault was found in the request queue. The cases worked were a read or a
+write arriving in the cycle in which an older write of its line leaves the
+queue, a read and a write of one line chained behind a posted write, a write
+retiring in the cycle a request of its line arrives, all four slots waiting
+for B responses or for IDs, and the direct issue of an arriving request. Same-line
+order holds in each, and every wait ends with a B or a fill, which memory
+always supplies. Table 26 gives the outcome "free" for requests of different
+lines, but that holds only while fewer than four requests wait at the port.
+Section 5.4 states the four-slot limit, so this is not listed as a fault.
+
+No fault was found in the line data buffer. The cases worked were a bank read
+returning while the output register is held, back-to-back drops, a CD beat
+taken by bypass followed by beats read from the bank, a bank read and a data
+write in one cycle, a gated last beat with a late snoop error, a refused read
+of 256 error beats, and a table stream and a sal_mbd stream offered to one
+port in one cycle. The replay register neither drops nor repeats a beat, and
+stream room counts both offered streams, so no credit is lost or taken twice.
+
+Table 4 lists the faults found, one in the memory port W channel and one in the
+ingress.
+
+.. list-table:: Table 4. Faults found in the review of the memory ports, line buffer and ingress
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR24
+     - Memory holds AWREADY low until it sees WVALID, which AXI4 allows
+       (A3.3.1). IO0 sends a WriteNoSnoop. The memory port keeps WVALID low
+       until its AW handshake, so neither handshake ever happens and the B
+       never comes. Later requests of the line wait for that B, and once four
+       of them fill the queue the port takes nothing more.
+     - High
+     - None yet. W beats must be offered without waiting for AWREADY, and a
+       posted write must count as taken only after both its AW and its last
+       W beat. Listed as a known issue.
+     - review2_mem_aw_after_w (make test), known issue. It fails by timeout.
+   * - DR25
+     - With the AW turn set, AWVALID of a port drops its ARREADY in the same
+       cycle, and with the AR turn ARVALID drops AWREADY. That is a
+       combinational path from an input to an output of a slave interface,
+       which A3.1.1 forbids. A requester that derives AWVALID from ARREADY
+       closes a loop.
+     - Low
+     - None yet. READY must come from registered state, at the cost of a
+       cycle for a lone request or a second address register. Listed as a
+       known issue.
+     - No test, because the testbench drives VALID from flops. A Yosys cone
+       check of sal_ingress with flops excluded, run by hand, finds paths from
+       ``i_aw_valid`` to ``o_ar_ready`` and from ``i_ar_valid`` to
+       ``o_aw_ready`` and none within a channel.

@@ -47,6 +47,7 @@ class sal_tb_memory;
   int              w_ready_percent                                    = 100;
   int              r_valid_percent                                    = 100;
   int              b_valid_percent                                    = 100;
+  bit              aw_waits_for_w;
   bit              interleave;
   int              read_ids                                           = 32;
   int              write_ids                                          = 16;
@@ -270,7 +271,9 @@ class sal_tb_memory;
     bit                   b_due;
 
     vif.ar_ready = rng.chance(ar_ready_percent);
-    vif.aw_ready = rng.chance(aw_ready_percent);
+    // AXI4 lets a slave hold AWREADY until it has seen write data, so this
+    // mode takes an AW only once a W beat has arrived ahead of it.
+    vif.aw_ready = rng.chance(aw_ready_percent) && (!aw_waits_for_w || beats[port].size() != 0);
     vif.w_ready = rng.chance(w_ready_percent);
 
     // R: a presented beat stays until taken. Otherwise the oldest due read
