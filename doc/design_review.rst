@@ -314,11 +314,14 @@ No fault was found in the request queue. The cases worked were a read or a
 write arriving in the cycle in which an older write of its line leaves the
 queue, a read and a write of one line chained behind a posted write, a write
 retiring in the cycle a request of its line arrives, all four slots waiting
-for B responses or for IDs, and the direct issue of an arriving request. Same-line
-order holds in each, and every wait ends with a B or a fill, which memory
-always supplies. Table 26 gives the outcome "free" for requests of different
-lines, but that holds only while fewer than four requests wait at the port.
-Section 5.4 states the four-slot limit, so this is not listed as a fault.
+for B responses or for IDs, and the direct issue of an arriving request.
+Same-line order holds in each, and every wait ends with a B or a fill, given
+memory that takes an AW without waiting for its W beats (DR24). The test
+review2_mem_same_line_stress puts all traffic on one memory port with most B
+responses held back and passes on two seeds. Table 26 of the specification
+gives the outcome "free" for requests of different lines, but that holds only
+while fewer than four requests wait at the port. Section 5.4 states the
+four-slot limit, so this is not listed as a fault.
 
 No fault was found in the line data buffer. The cases worked were a bank read
 returning while the output register is held, back-to-back drops, a CD beat
@@ -327,6 +330,14 @@ write in one cycle, a gated last beat with a late snoop error, a refused read
 of 256 error beats, and a table stream and a sal_mbd stream offered to one
 port in one cycle. The replay register neither drops nor repeats a beat, and
 stream room counts both offered streams, so no credit is lost or taken twice.
+
+Apart from DR25 below, no fault was found in the ingress beyond DR19 and DR21.
+The cases worked were a request refused by rule R6 with a younger request to
+its line on another port, a request to the line of the request in the
+admission register, W beats arriving before their AW and behind a held AR,
+the W beats of a refused write, a barrier in the port register, and AR and AW
+valid together on one port. Line order, the W job order and rule R7 hold in
+each.
 
 Table 4 lists the faults found, one in the memory port W channel and one in the
 ingress.
