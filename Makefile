@@ -116,17 +116,23 @@ $(LOG_DIR)/%.result:
 # Formal
 # ============================================================================
 
-# Every task of the sby file runs, and sby itself fails a task that ends in any
-# status other than the one it expects. The table below is read back from the
-# task folders, so a task that never ran shows as MISSING and fails the target.
+# Each task of the sby file runs in its own sby call, JOBS at a time, so that
+# the timeout of a task counts from its own start and not from the start of
+# the whole run. sby fails a task that ends in any status other than the one it
+# expects, and the table below is read back from the task folders, so a task
+# that never ran shows as MISSING and fails the target.
+FORMAL_TASKS = $(shell awk '/^\[/ { section = $$1; next } section == "[tasks]" && NF { print $$1 }' formal/sal_home_node.sby)
+
 formal:
 	@$(call require,sby)
 	@$(call require,yosys-abc)
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$SECONDS; rc=0; \
-	  (cd formal && sby -j $(JOBS) --prefix $(FORMAL_DIR)/sal sal_home_node.sby) \
-	    > $(FORMAL_DIR)/sby.log 2>&1 || rc=$$?; \
+	  printf '%s\n' $(FORMAL_TASKS) | \
+	    xargs -P $(JOBS) -I {} sh -c \
+	      'cd formal && exec sby -d $(FORMAL_DIR)/sal_{} sal_home_node.sby {} > $(FORMAL_DIR)/{}.log 2>&1' \
+	    || rc=$$?; \
 	  awk -v dir=$(FORMAL_DIR) -v sby_rc=$$rc -v total=$$((SECONDS - start)) \
 	    -f formal/report.awk formal/sal_home_node.sby
 

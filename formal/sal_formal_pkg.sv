@@ -13,6 +13,11 @@ package sal_formal_pkg;
   // The environment names at most four lines and uses IDs 0 and 1
   localparam int LINE_INDEX_WIDTH = 2;
 
+  // Choice scripts of sal_formal_top
+  localparam int SCRIPT_NONE = 0;
+  localparam int SCRIPT_DR7 = 1;
+  localparam int SCRIPT_DR3 = 2;
+
   // ==========================================================================
   // Cluster cache line states
   // ==========================================================================

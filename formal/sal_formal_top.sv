@@ -18,7 +18,7 @@ module sal_formal_top
     parameter int MEM_READ_IDS        = 2,
     parameter int MEM_WRITE_IDS       = 2,
     parameter int WRITEBACK_LIMIT     = 1,
-    parameter int IO_LINE_LIMIT       = 2,
+    parameter int IO_LINE_LIMIT       = 1,
 
     // Environment
     parameter int          NUM_LINES         = 4,
@@ -33,7 +33,8 @@ module sal_formal_top
     parameter logic [ 3:0] IO_WRITE_OPS      = 4'h7,
     parameter int          RESET_CYCLES      = 2,
     parameter int          COMPLETION_BOUND  = 0,
-    parameter int          PROGRESS_BOUND    = 32
+    parameter int          PROGRESS_BOUND    = 32,
+    parameter int          SCRIPT            = SCRIPT_NONE
 ) (
     input logic                               i_clk,
     input cluster_choice_t [NUM_CLUSTERS-1:0] i_cluster_choice,
@@ -66,6 +67,66 @@ module sal_formal_top
   end
 
   assign i_rst_n = 32'(reset_count_r) >= RESET_CYCLES;
+
+  // ==========================================================================
+  // Scripted choices
+  // ==========================================================================
+
+  // A script replaces every free choice by a fixed sequence, which is one
+  // trace of the free environment with the same parameters. The reach tasks
+  // use it for cases that lie deeper than a free search gets in its budget.
+  logic            [             5:0] script_cycle_r;
+  cluster_choice_t [NUM_CLUSTERS-1:0] cluster_choice;
+  io_choice_t      [NUM_IO_PORTS-1:0] io_choice;
+  memory_choice_t  [             1:0] memory_choice;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) script_cycle_r <= '0;
+    else if (script_cycle_r != '1) script_cycle_r <= script_cycle_r + 6'd1;
+  end
+
+  always_comb begin
+    cluster_choice = i_cluster_choice;
+    io_choice      = i_io_choice;
+    memory_choice  = i_memory_choice;
+    if (SCRIPT != SCRIPT_NONE) begin
+      cluster_choice = '0;
+      io_choice      = '0;
+      memory_choice  = '0;
+    end
+
+    // DR7, a victim of line 0x0 placed ahead of a queued ReadNoSnoop
+    if (SCRIPT == SCRIPT_DR7 && script_cycle_r == 6'd2) begin
+      cluster_choice[0].issue_read = 1'b1;
+      cluster_choice[0].read_op    = 4'(OP_READ_SHARED);
+      io_choice[0].issue_read      = 1'b1;
+      io_choice[0].read_len        = 2'd3;
+    end
+    if (SCRIPT == SCRIPT_DR7 && script_cycle_r == 6'd3) begin
+      cluster_choice[1].issue_read = 1'b1;
+      cluster_choice[1].read_op    = 4'(OP_READ_SHARED);
+      cluster_choice[1].read_line  = 2'd1;
+    end
+
+    // DR3, a writeback queued behind a ReadOnce while the normal trackers are
+    // held and a victim of its line takes the victim-only tracker
+    if (SCRIPT == SCRIPT_DR3 && script_cycle_r == 6'd2) begin
+      cluster_choice[0].issue_read = 1'b1;
+      cluster_choice[0].read_op    = 4'(OP_MAKE_UNIQUE);
+      io_choice[0].issue_read      = 1'b1;
+      io_choice[0].read_op         = 3'd1;
+    end
+    if (SCRIPT == SCRIPT_DR3 && script_cycle_r >= 6'd3) begin
+      cluster_choice[0].issue_write = 1'b1;
+      cluster_choice[0].write_op    = 3'(OP_WRITE_BACK);
+      cluster_choice[0].write_len   = 2'd3;
+    end
+    if (SCRIPT == SCRIPT_DR3 && script_cycle_r == 6'd10) begin
+      cluster_choice[1].issue_read = 1'b1;
+      cluster_choice[1].read_op    = 4'(OP_READ_SHARED);
+      cluster_choice[1].read_line  = 2'd1;
+    end
+  end
 
   // ==========================================================================
   // Home node ports
@@ -339,7 +400,7 @@ module sal_formal_top
     ) u_cluster (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_choice  (i_cluster_choice[c]),
+        .i_choice  (cluster_choice[c]),
         .o_ar_valid(i_cluster_ar_valid[c]),
         .i_ar_ready(o_cluster_ar_ready[c]),
         .o_ar      (i_cluster_ar[c]),
@@ -383,7 +444,7 @@ module sal_formal_top
     ) u_io (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_choice  (i_io_choice[i]),
+        .i_choice  (io_choice[i]),
         .o_ar_valid(i_io_ar_valid[i]),
         .i_ar_ready(o_io_ar_ready[i]),
         .o_ar      (i_io_ar[i]),
@@ -410,7 +471,7 @@ module sal_formal_top
     ) u_memory (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_choice  (i_memory_choice[m]),
+        .i_choice  (memory_choice[m]),
         .i_ar_valid(o_mem_ar_valid[m]),
         .o_ar_ready(i_mem_ar_ready[m]),
         .i_ar      (o_mem_ar[m]),
