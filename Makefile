@@ -125,7 +125,8 @@ FORMAL_TASKS = $(shell awk '/^\[/ { section = $$1; next } section == "[tasks]" &
 
 formal:
 	@$(call require,sby)
-	@$(call require,yosys-abc)
+	@$(call require,yosys-smtbmc)
+	@$(call require,yices-smt2)
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$SECONDS; rc=0; \

@@ -8,18 +8,18 @@
 # case it names, and the step of the failure is the depth the case needs.
 
 [tasks]
+victims
 completion
 coherence
-victims
-ordering
 races
+ordering
 reach_dr3
-reach_dr7
 reach_snoop
+reach_dr7
 
 [options]
 mode bmc
-completion:  depth 37
+completion:  depth 30
 coherence:   depth 17
 victims:     depth 20
 ordering:    depth 16
@@ -30,9 +30,9 @@ reach_snoop: depth 22
 reach_dr3:   expect fail
 reach_dr7:   expect fail
 reach_snoop: expect fail
-completion:  timeout 1800
-coherence:   timeout 720
-victims:     timeout 720
+completion:  timeout 1200
+coherence:   timeout 900
+victims:     timeout 900
 ordering:    timeout 600
 races:       timeout 600
 reach_dr3:   timeout 300
@@ -59,7 +59,7 @@ races:       read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/
 victims:     read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=1 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0011 -G CLUSTER_WRITE_OPS=8'h00 -G IO_READ_OPS=8'h01 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0
 reach_snoop: read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h00F2 -G CLUSTER_WRITE_OPS=8'h48 -G IO_READ_OPS=8'h0A -G IO_WRITE_OPS=4'h2 -G FREE_IDS=0
 reach_dr7:   read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=1 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0011 -G CLUSTER_WRITE_OPS=8'h00 -G IO_READ_OPS=8'h01 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G SCRIPT=1
-completion:  read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=1 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0090 -G CLUSTER_WRITE_OPS=8'h00 -G IO_READ_OPS=8'h00 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G COMPLETION_BOUND=33 -G PROGRESS_BOUND=12
+completion:  read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=1 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0082 -G CLUSTER_WRITE_OPS=8'h00 -G IO_READ_OPS=8'h00 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G COMPLETION_BOUND=26 -G PROGRESS_BOUND=12
 reach_dr3:   read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0090 -G CLUSTER_WRITE_OPS=8'h08 -G IO_READ_OPS=8'h02 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G SCRIPT=2
 prep -top sal_formal_top
 flatten

@@ -44,13 +44,14 @@ The features below are built and exercised by the tests that `make test` runs.
 | Two AXI4 memory ports with same-line write-before-read order, where other lines may pass | Built and tested |
 | Barriers, DVM forwarding and DVM Sync collection | Built and tested, with random DVM traffic from all four clusters across a drain |
 | APB register file, error log, drain and broadcast mode | Built and tested, with mode switches under traffic |
-| Proof harness at proof size, with its properties bound into every simulation | Built; the proofs do not yet all finish (known issues) |
+| Proof harness at proof size, with its properties bound into every simulation | Built; bounded proofs pass at the depths of `doc/verification.rst`, none unbounded (known issues) |
 
 ## Use
 
-The test command is `make lint elab test mutants`, which `.ci/run` calls
-after it installs what it needs. The RTL file list is `rtl/sal_home_node.f`
-and the testbench list is `dv/sal_tb.f`.
+The test command is `make lint elab test mutants` followed by
+`make formal JOBS=3`, which `.ci/run` calls after it installs what it needs.
+The RTL file list is `rtl/sal_home_node.f` and the testbench list is
+`dv/sal_tb.f`.
 
 | Target | What it does |
 |---|---|
@@ -58,7 +59,7 @@ and the testbench list is `dv/sal_tb.f`.
 | `make elab` | Yosys reads the design and fails on a latch, loop, initial value, undriven or multiply driven net |
 | `make test` | Builds the testbench with Verilator and runs every test in `dv/tests/testlist` |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of `rtl/`, builds the testbench and runs the row's test, and fails unless every row is killed, proved equivalent or waived |
-| `make formal` | Runs every task of `formal/sal_home_node.sby` and fails on a task that fails, times out or is undecided (outside CI) |
+| `make formal` | Runs every task of `formal/sal_home_node.sby`, each in its own sby call with its own timeout, and fails on a task that fails, times out or is undecided |
 | `make model` | Runs the two Murphi models in `model/` (outside CI) |
 | `make synth SIZE=full` or `SIZE=layout` | OpenROAD flow synthesis on ASAP7 at 425 MHz |
 
@@ -124,10 +125,10 @@ Each line is a miss or a gap that is known and not yet closed.
 | Full-size synthesis out of date | The last `make synth SIZE=full` ran on the design before the area, ordering and error changes: 435,065 cells (tracker table 190,976, line data buffer 134,286) and +284.5 ps worst setup slack before placement. The present design has not been synthesized at full size. |
 | Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed two High faults: rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. The measured maxima are 379 and 872 cycles. |
 | DVM Complete behind a held request | A cluster whose AR waits at the ingress behind a request held by rule R6 cannot send the DVM Complete that another cluster's Sync waits for (design review DR21). |
-| `make formal` does not pass in full | On a heavily loaded machine only the races task (depth 19) and the completion task run alone (bound 28 cycles at depth 32) passed. The other tasks timed out, and their run time on an idle machine has not been measured. Formal is not in CI for that reason. |
-| Completion proof is shallow | It shows a 28-cycle bound to depth 32, which covers only the first requests after reset, not the bound of the specification. |
-| DR3 and DR7 witnesses not found | The reach tasks found no DR3 case by cycle 20 and no DR7 case by cycle 19. |
-| Proof harness parameters | The harness still sets `IO_LINE_LIMIT` to 2, its value before rule R6 changed, and its results in `doc/verification.rst` come from that setting. |
+| Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
+| Completion bound is not the specification's | The completion task shows a 26-cycle bound to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
+| DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
+| One-way filter in the proofs | The victim tasks use `SF_WAYS` 1, which the simulation check of the filter bank rejects. The proofs read the design with `SYNTHESIS` defined, which leaves the check out. |
 | Mutants of the other units not drawn | Only the five rows of sal_mbd and sal_regs are in the table. The other units' 25 rows are drawn with the same script. |
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
 | Architecture changes not yet reviewed | Other lines passing a held request in the memory ports, and the replay register and stream credits of the line data buffer, have not had the independent review that the rules R6 and R7 had. |
