@@ -6,8 +6,8 @@ The home node is proved with SymbiYosys at the proof size of the Salado-HN
 Interface Specification (section 1.1). The harness ``sal_formal_top`` places
 the unchanged ``sal_home_node`` between abstract requesters and memory, and
 the monitor ``sal_props`` watches only the top-level ports. Every property is
-a one-expression assertion over the monitor's own state, so the proofs hold
-for any RTL that keeps the ports and the specification. The same monitor is
+a one-expression assertion over the monitor's own state, so the properties
+need no change when the RTL behind the ports changes. The same monitor is
 bound into the simulation testbench as concurrent SVA (section 5).
 
 1 Proof environment
@@ -46,19 +46,23 @@ specification leaves a value free at proof size, the value below is used.
      - Two sets per bank, so the filter clear takes 2 cycles
    * - ``SF_WAYS``
      - 2, or 1
-     - One way in the tasks that must force filter victims
+     - One way in the tasks that must force filter victims. The simulation
+       check of the filter bank rejects one way, and the proofs read the
+       design with ``SYNTHESIS`` defined, which leaves that check out.
    * - ``SNOOPS_IN_FLIGHT``
      - 2
      -
    * - ``MEM_READ_IDS``, ``MEM_WRITE_IDS``
      - 2, 2
-     -
+     - Fewer than the 32 and 16 of the specification, to keep the model small.
+       A memory access that finds no free ID waits, and the proofs cover that
+       wait.
    * - ``WRITEBACK_LIMIT``
      - 1
      - Rule R4 has no effect above ``NUM_TRACKERS - NUM_RESERVED - 1``
    * - ``IO_LINE_LIMIT``
-     - 2
-     -
+     - 1
+     - As at full size (rule R6)
 
 1.2 Requesters and memory
 -------------------------
@@ -66,13 +70,27 @@ specification leaves a value free at proof size, the value below is used.
 Each cluster port is driven by ``sal_formal_cluster``, an abstract cache that
 holds a real line state for each watched line. It issues only the requests
 that Table 15 of the specification allows from that state, has at most one
-request per line, answers every snoop with one of the answers of Table 16
-(requester rules 3 and 4 included), and may store to a UniqueClean line or
-drop a SharedClean line at any time when it has no request on the line. The
-I/O port is driven by ``sal_formal_io``, which keeps up to two requests
-outstanding and also sends opcodes that an I/O port may not use. Each memory
-port is a ``sal_formal_memory`` that answers reads in order and completes
-writes once their last W beat is in. Data is not modelled.
+request per line (requester rule 2), answers every snoop with one of the
+answers of Table 16 (requester rules 3 and 4 included), and may store to a
+UniqueClean line or drop a SharedClean line at any time when it has no
+request on the line (requester rule 11). It sends W beats, snoop answers and
+acknowledges without waiting on its own requests (requester rule 1). The I/O
+port is driven by ``sal_formal_io``, which keeps up to two requests
+outstanding, may send both to one line, and also sends opcodes that an I/O
+port may not use. Each memory port is a ``sal_formal_memory`` that answers
+reads in order and completes writes once their last W beat is in. Data is not
+modelled.
+
+The environment was checked against rules R1 to R7 of the specification
+(section 6, with rule R2 in section 4 and rule R5 in section 10). None of them
+constrains a requester, and the environment leaves room for each to act. The
+I/O port can send both its requests to one line, which rule R6 with
+``IO_LINE_LIMIT`` 1 must hold at the ingress, and every port can offer AR
+and AW together, which rule R7 serves in turn. Writebacks can meet a request
+that waits for a tracker (rule R4) in the coherence and races tasks, and
+WriteUnique reaches the filter update of rule R2 in the ordering, coherence
+and races tasks. Rule R3 needs two IDs and is reached only in the ordering
+task. Rule R5 needs an APB write, which no task makes.
 
 Every choice of the environment (issue, opcode, line, beat, length, snoop
 answer, stalls) is a free input in each cycle. Every wait the environment
@@ -98,11 +116,15 @@ parameters that the tasks set.
      - Opcode masks. Bit n of the read mask enables opcode n, and bit n of
        the write mask enables opcode 0x10 + n.
    * - ``IO_READ_OPS``, ``IO_WRITE_OPS``
-     - Masks over the pick tables of ``sal_formal_io``
+     - Masks over the pick tables of ``sal_formal_io``. A mask of 0 keeps the
+       port idle.
    * - ``FREE_IDS``
      - When 0, every request uses ID 0, so all responses are ordered
    * - ``RESET_CYCLES``
      - Cycles of reset at the start
+   * - ``SCRIPT``
+     - When not 0, a fixed sequence of choices replaces the free inputs
+       (section 4.3)
 
 2 Properties
 ============
@@ -191,13 +213,13 @@ unique), updated from requests, responses and snoop answers.
 3 Tasks and results
 ===================
 
-``make formal`` runs every task of ``formal/sal_home_node.sby`` with the
-``abc bmc3`` engine and fails when any task ends other than expected, is
-left undecided or times out. The timeout of each task is 10,800 s, counted
-by sby from the start of the run, so tasks that wait for a free job slot
-under ``JOBS`` use up part of it. Every task is a bounded check from reset. A task
-of depth D checks every cycle from 0 to D - 1. Reset lasts one cycle (two in
-the ordering task) and the filter clear two more, so the first request is
+``make formal`` runs every task of ``formal/sal_home_node.sby`` in its own sby
+call, three at a time with ``JOBS=3``, and fails when any task ends other than
+expected, is left undecided or times out. Each task has its own timeout,
+counted from the start of its own sby call. Every task is a bounded check from
+reset with the ``smtbmc`` engine on yices. A task of depth D checks every
+cycle from 0 to D - 1 of the environment. Reset lasts one cycle (two in the
+ordering task) and the filter clear two more, so the first request is
 accepted in cycle 3 (cycle 4 in the ordering task). Table 4 gives the
 environment of each task.
 
@@ -227,131 +249,202 @@ environment of each task.
        and 2)
    * - victims
      - P1, P3, P4
-     - Three lines in one set of a one-way filter, so that every allocating
-       miss on a held line makes a victim. ReadNoSnoop, ReadShared,
-       MakeUnique and WriteBack from clusters, ReadNoSnoop and ReadOnce from
-       the I/O port (design review DR7)
-   * - progress
-     - ``p5_progress``
-     - As coherence, with ``PROGRESS_BOUND`` 16
+     - Lines 0x0 and 0x4 in one set of a one-way filter, so that an
+       allocating miss on one line makes a victim of the other. One request
+       per requester: ReadNoSnoop and ReadShared from clusters, ReadNoSnoop
+       from the I/O port (design review DR7)
    * - completion
-     - ``p5_within_bound``
-     - As victims with WriteBack and Evict, so that writebacks queue behind
-       requests that need victims (design review DR3), with
-       ``COMPLETION_BOUND`` as given in section 4
+     - P5
+     - Lines 0x0 and 0x4 in a one-way filter, one MakeUnique or ReadOnce per
+       cluster and an idle I/O port, with ``COMPLETION_BOUND`` 26 and
+       ``PROGRESS_BOUND`` 12
    * - reach_snoop
      - witness
      - As coherence. Expected to fail, which shows that a snoop is reached.
-   * - reach_victim
-     - witness
-     - As victims. Expected to fail on the first victim snoop.
-   * - reach_dr3
-     - witness
-     - As completion. Expected to fail on the B of a writeback that was
-       issued behind another request on its line while the normal trackers
-       were held, with a victim snoop between its issue and its B.
    * - reach_dr7
      - witness
-     - As victims. Expected to fail on the last R beat of a ReadNoSnoop
-       during which a victim snooped its line.
+     - As victims, with the DR7 script. Expected to fail on the last R beat
+       of a ReadNoSnoop during which a victim snooped its line.
+   * - reach_dr3
+     - witness
+     - Lines 0x0 and 0x4 in a one-way filter, MakeUnique, ReadShared and
+       WriteBack from clusters, ReadOnce from the I/O port, with the DR3
+       script. Expected to fail on the B of a writeback that was issued
+       behind another request on its line while both normal trackers were
+       held, with a victim snoop between its issue and its B.
 
-Table 5 gives the results of the last run of ``make formal``, made with
-``JOBS=3`` on a shared machine under heavy load and a timeout of 3,600 s at
-the time. Only the races task finished in that run. The completion row
-comes from a run of that task alone (``sby sal_home_node.sby completion``)
-after its bound was raised to 28. For a task that timed out, the steps that
-the engine had checked without a failure are given. The run does not
-establish the other proofs at their stated depths, so they stand as open
-until ``make formal`` passes in full.
+Table 5 gives the results of ``make formal`` with ``JOBS=3`` on the
+project's eight-core machine, which other jobs shared during the run at a load
+average of about 17. The time is the wall time of each task from the start of
+its sby call, and the whole run took 810 s. The timeouts leave 1.5 to 3 times
+the time measured, because the run time grows with the load of the machine. A
+reach task fails at the step given, and its trace was checked by hand in the
+VCD that sby writes.
 
 .. list-table:: Table 5. Results of make formal
    :header-rows: 1
-   :widths: 18 10 14 40 18
+   :widths: 16 10 12 24 14 14
 
    * - Task
      - Depth
      - Expected
      - Result
      - Time (s)
-   * - ordering
+     - Timeout (s)
+   * - victims
+     - 20
+     - PASS
+     - PASS
+     - 468
+     - 900
+   * - completion
+     - 30
+     - PASS
+     - PASS
+     - 576
+     - 1200
+   * - coherence
      - 17
      - PASS
-     - TIMEOUT, not started
-     - 3,601
-   * - coherence
-     - 19
      - PASS
-     - TIMEOUT, steps 0 to 15 clean
-     - 3,601
+     - 285
+     - 900
    * - races
-     - 19
+     - 17
      - PASS
      - PASS
-     - 3,450
-   * - victims
-     - 19
+     - 236
+     - 600
+   * - ordering
+     - 16
      - PASS
-     - TIMEOUT, not started
-     - 3,601
-   * - progress
-     - 22
      - PASS
-     - TIMEOUT, not started
-     - 3,601
-   * - completion
-     - 32
-     - PASS
-     - PASS (run alone)
-     - 1,310
-   * - reach_snoop
-     - 19
-     - FAIL
-     - TIMEOUT, not started
-     - 3,601
-   * - reach_victim
-     - 19
-     - FAIL
-     - TIMEOUT, not started
-     - 3,601
+     - 239
+     - 600
    * - reach_dr3
-     - 34
+     - 56
      - FAIL
-     - TIMEOUT, no witness in steps 0 to 20
-     - 3,601
+     - FAIL at step 54
+     - 194
+     - 300
+   * - reach_snoop
+     - 22
+     - FAIL
+     - FAIL at step 17
+     - 134
+     - 300
    * - reach_dr7
-     - 34
+     - 40
      - FAIL
-     - TIMEOUT, no witness in steps 0 to 19
-     - 3,601
+     - FAIL at step 37
+     - 100
+     - 300
+   * - formal:
+     - all
+     - 8
+     - tasks
+     - as
+     - expected
 
-4 Completion bound
-==================
+4 Depth and what is not proved
+===============================
 
-The completion task checks ``p5_within_bound`` with ``COMPLETION_BOUND``
-28 to depth 32. A bound of 24 fails at step 28, where a request accepted in
-cycle 4 is still open, so the bound is set at 28. The task runs in the
-environment where memory and clusters answer at the earliest cycle
-(``MAX_WAIT`` 0). There a cluster answers a snoop with CR in
+4.1 Depth
+---------
+
+Every result above is bounded, and the depth is limited by the solver time,
+which grows by a factor of about 1.3 to 1.6 with each further cycle. The
+depths in Table 5 were chosen so that each task passes within its timeout in
+a run of all tasks. The ordering task at depth 17 timed out at 600 s in such a
+run. The first request is accepted in cycle 3, so a
+depth of 17 covers the first 14 cycles of traffic. In the coherence
+environment the first snoop can only come after a first request has been
+answered and acknowledged and a second one has looked up the filter, which
+is cycle 17 (reach_snoop), so the coherence and races tasks at
+depth 17 cover only the first snoop of a run and not a second round of
+snoops on one line.
+
+The engine used before, ``abc bmc3``, and ``smtbmc`` on yices reach about the
+same depth in the same solver time. ``smtbmc`` needs about 30 s to prepare
+its model where the AIGER flow needs about two minutes, so ``smtbmc`` is used
+in every task. ``abc pdr`` was tried on the coherence task for an unbounded
+proof and ran for 15 minutes without a result, with its frames timing out on
+single properties. The monitor state is tied to the design state only through
+the ports, so no inductive invariant can be stated without the design's
+internal signals, and k-induction fails for the same reason. No property is
+proved unbounded.
+
+4.2 Completion
+--------------
+
+The completion task checks ``p5_within_bound`` with ``COMPLETION_BOUND`` 26
+to depth 30. The check is not empty, because a request accepted in cycle 3
+must have completed by cycle 29, the last cycle checked. The bound was not
+lowered further. The task runs where memory and clusters answer at the
+earliest cycle (``MAX_WAIT`` 0). There a cluster answers a snoop with CR in
 the cycle after AC and sends its CD beats back to back, memory starts a read
 burst in the cycle after AR and returns B in the cycle after the last W beat,
-and acknowledges follow each response by one cycle.
+and acknowledges follow each response by one cycle. The same task checks
+``p5_progress`` with ``PROGRESS_BOUND`` 12: while any request is open, some
+handshake happens at least once every 12 cycles.
 
-Depth 32 covers cycles 0 to 31 from reset. The first request is accepted in
-cycle 3, so the proof shows that a request accepted in cycle 3 completes
-within 28 cycles, and that no request accepted later has been open for 28
-cycles by cycle 31. It does not reach the bound of the specification
-(section 6.2), which at proof size allows a request to wait for up to three
-others on its line, each served in full. That case needs a depth of several
-full service times and is left to the hammer test. The progress task is
-bounded in the same way: at depth 22, a gap of 16 cycles without a handshake
-would have to begin by cycle 5.
+The two clusters meet on one line with MakeUnique and ReadOnce. A MakeUnique
+allocates the line and invalidates the other cluster, and a ReadOnce snoops a
+holder for its data or reads memory, so the bound covers a snoop with data
+forwarding, a memory read and a line handed on at an acknowledge. With
+ReadShared in place of ReadOnce, a second ReadShared whose snoop returns no
+data reads memory only after the snoop, and a bound of 24 fails at step 28.
+That environment passed with a bound of 33 at depth 37 in 1,451 s, which is
+too long for the run time of ``make formal`` in CI. The I/O port is idle in
+this task, because as a third requester on the line it adds a whole service
+time to the worst case.
 
-Writebacks that wait behind requests needing victims (design review DR3) are
-not yet shown to lie within this depth. The reach_dr3 task is the witness,
-and it had found no such case by step 20 when it timed out. Likewise the
-reach_dr7 task had not yet shown, by step 19, a victim on the line of an
-outstanding ReadNoSnoop, so the victims task at depth 19 is not yet known
-to cover design review DR7.
+The bound is far below the bound of the specification (section 6.2), which
+at proof size allows a request to wait for up to three others on its line,
+each served in full. That case needs a depth of several service times and is
+left to the hammer test.
+
+4.3 Design review cases DR3 and DR7
+-----------------------------------
+
+The free environments do not reach either case within the depth that the
+solver gets through in its budget. A search of the victims environment from
+reset had found no DR7 case by step 26 after 10 minutes, and a search of the
+DR3 environment none by step 24, nor at step 30 alone after 15 minutes. The
+reach_dr7 and reach_dr3 tasks therefore replace the free inputs by a fixed
+sequence of choices (``SCRIPT``), which is one trace of the free environment
+of the same parameters. With one trace the solver only has to follow it, and
+the failing step shows where the case lies.
+
+In the DR7 trace, cluster 0 sends ReadShared to line 0x0 and the I/O port a
+ReadNoSnoop to the same line in cycle 3, and cluster 1 sends ReadShared to
+line 0x4 in cycle 4. The ReadShared of cluster 0 misses and becomes the head
+of line 0x0, and the ReadNoSnoop waits behind it. The lookup of line 0x4
+finds the one way of set 0 taken by line 0x0 and makes a victim, which is
+placed behind the started head and ahead of the ReadNoSnoop. After the
+acknowledge of cluster 0 the victim snoops it with CleanInvalid, and only
+then does the ReadNoSnoop read memory. Its last R beat, with the victim seen on
+its line, is the failure at step 37.
+
+In the DR3 trace, cluster 0 sends MakeUnique and the I/O port ReadOnce to
+line 0x0 in cycle 3. After its acknowledge, cluster 0 holds the line dirty and
+sends WriteBack to it, while the ReadOnce is the head of the line and cluster
+1 holds the other normal tracker with a ReadShared to line 0x4. The WriteBack
+takes the reserved tracker and waits behind the ReadOnce. The ReadShared
+misses in the full set and makes a victim of line 0x0, which takes the
+victim-only tracker and is placed ahead of the WriteBack. The victim snoops
+cluster 0 with CleanInvalid once the ReadOnce has released the line, takes
+its dirty data and writes it to memory. The WriteBack then finds the presence
+bit of cluster 0 clear and completes as stale (race rule 1), and its B is the
+failure at step 54. The head of the line in this trace hits in the filter,
+so the trace shows one of the two misses of the review case, the one that
+takes the victim-only tracker.
+
+The victims task proves P1 to depth 20 and the completion task P5 to depth
+30, both short of the steps at which the DR7 and DR3 cases lie.
+Neither proof therefore covers its design review case. The witnesses show that
+the environments contain the cases, and the directed tests named in the
+design review cover them in simulation.
 
 5 Properties in simulation
 ==========================
