@@ -27,7 +27,7 @@ FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: lint elab test formal mutants model synth clean run-tests
+.PHONY: lint elab test coverage formal mutants model synth clean run-tests run-coverage-tests
 
 # ============================================================================
 # Lint
@@ -105,6 +105,66 @@ $(LOG_DIR)/%.result:
 	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(LOG_DIR)/$*.log; \
 	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(SIM_DIR)/Vsal_tb +TEST=$$name +SEED=$$seed \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet > $$log 2>&1 || rc=$$?; \
+	  last=$$(grep -v '^- ' $$log | tail -n 1 || true); \
+	  if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then status=PASS; \
+	  elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=TIMEOUT; \
+	  else status=FAIL; fi; \
+	  echo $$status > $@; \
+	  printf '%-8s %s seed %s\n' $$status $$name $$seed
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+COV_DIR      := $(BUILD)/coverage
+COV_SIM_DIR  := $(COV_DIR)/sim
+COV_LOG_DIR  := $(COV_DIR)/logs
+COV_DATA_DIR := $(COV_DIR)/data
+COV_LIST     := dv/coverage/sal_coverage.f
+COV_EXCLUDE  := dv/coverage/exclusions.tsv
+COV_TARGET   := 90
+
+VERILATOR_COV := verilator --binary --quiet-build --quiet-stats --timing --assert -j $(JOBS) \
+                 --x-initial unique --x-assign unique --top-module sal_tb \
+                 --coverage-line --coverage-user \
+                 -Mdir $(COV_SIM_DIR) -o Vsal_tb $(WAIVERS) -f $(COV_LIST)
+
+# Every test of the list runs, known issues included, and each run writes its
+# own database. A failing test that is not a known issue fails the target,
+# but its coverage is still merged so the figures can be read.
+coverage:
+	@$(call require,verilator)
+	@$(call require,verilator_coverage)
+	@$(call require,python3)
+	@test -s $(TESTLIST) || { echo "error: $(TESTLIST) is missing or empty" >&2; exit 1; }
+	@test -f $(COV_EXCLUDE) || { echo "error: $(COV_EXCLUDE) is missing" >&2; exit 1; }
+	@mkdir -p $(COV_SIM_DIR)
+	$(VERILATOR_COV)
+	@rm -rf $(COV_LOG_DIR) $(COV_DATA_DIR)
+	@mkdir -p $(COV_LOG_DIR) $(COV_DATA_DIR)
+	@tests=$$(awk $(TESTLIST_AWK)' { print $$1 "." $$2 }' $(TESTLIST)); \
+	  test -n "$$tests" || { echo "error: $(TESTLIST) lists no test" >&2; exit 1; }; \
+	  $(MAKE) --no-print-directory -j$(JOBS) run-coverage-tests TESTS="$$tests"
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA_DIR)/*.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
+	@rc=0; python3 dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUDE) \
+	  --target $(COV_TARGET) --holes $(COV_DIR)/holes.txt || rc=$$?; \
+	  awk $(TESTLIST_AWK)' { \
+	    result = "$(COV_LOG_DIR)/" $$1 "." $$2 ".result"; status = "MISSING"; \
+	    if ((getline status < result) <= 0) status = "MISSING"; close(result); \
+	    if (status != "PASS" && $$3 != "known-issue") { failed++; print "failed: " $$1 " seed " $$2 " (" status ")" } \
+	    data = "$(COV_DATA_DIR)/" $$1 "." $$2 ".dat"; \
+	    if (status == "PASS" && system("test -s " data) != 0) { failed++; print "error: no database from " $$1 " seed " $$2 } \
+	  } END { exit failed > 0 }' $(TESTLIST) || rc=1; \
+	  exit $$rc
+
+run-coverage-tests: $(addprefix $(COV_LOG_DIR)/,$(addsuffix .result,$(TESTS)))
+
+$(COV_LOG_DIR)/%.result:
+	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(COV_LOG_DIR)/$*.log; \
+	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(COV_SIM_DIR)/Vsal_tb +TEST=$$name +SEED=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
+	    +verilator+coverage+file+$(COV_DATA_DIR)/$*.dat > $$log 2>&1 || rc=$$?; \
 	  last=$$(grep -v '^- ' $$log | tail -n 1 || true); \
 	  if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then status=PASS; \
 	  elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=TIMEOUT; \
