@@ -87,11 +87,14 @@ class sal_tb_cluster extends sal_tb_requester;
   line_t            stream_handoff        [           $];
   sal_tb_cluster    stream_reader;
 
-  // Error injection: Error on the next snoop to a line, and unmatched CR, CD and RACK
+  // Error injection: Error on the next snoop to a line or the next DVM
+  // snoops, and unmatched CR, CD, RACK and WACK
   bit               snoop_error_lines     [      line_t];
+  int               dvm_error_answers;
   int               stray_cr;
   int               stray_cd;
   int               stray_rack;
+  int               stray_wack;
   bit               stray_cr_driven;
   bit               stray_cd_driven;
 
@@ -115,7 +118,8 @@ class sal_tb_cluster extends sal_tb_requester;
 
   virtual function bit busy();
     return outstanding() != 0 || rack_queue.size() != 0 || wack_queue.size() != 0 ||
-           snoops.size() != 0 || cd_queue.size() != 0 || stray_cr != 0 || stray_cd != 0;
+           snoops.size() != 0 || cd_queue.size() != 0 || stray_cr != 0 || stray_cd != 0 ||
+           stray_wack != 0;
   endfunction
 
   // ==========================================================================
@@ -577,6 +581,10 @@ class sal_tb_cluster extends sal_tb_requester;
   function void answer_dvm(sal_tb_snoop snoop);
     snoop.resp     = '0;
     snoop.answered = 1'b1;
+    if (dvm_error_answers > 0 && snoop.op != SNP_DVM_COMPLETE) begin
+      snoop.resp.error = 1'b1;
+      dvm_error_answers--;
+    end
     snoops_answered++;
     if (snoop.op == SNP_DVM_COMPLETE) dvm_complete_expected--;
     if (snoop.op == SNP_DVM_SYNC) begin
@@ -675,6 +683,9 @@ class sal_tb_cluster extends sal_tb_requester;
     if (wack_queue.size() != 0 && wack_queue[0].ack_due_edge <= current_edge) begin
       port_if.wack = 1'b1;
       acknowledge(wack_queue.pop_front());
+    end else if (wack_queue.size() == 0 && outstanding() == 0 && stray_wack > 0) begin
+      port_if.wack = 1'b1;
+      stray_wack--;
     end
   endfunction
 
