@@ -381,3 +381,269 @@ reset, because it cannot hold state for every address. A line is watched
 from its first request, when no cache holds it, and keeps its slot until the
 next reset. Requests to later lines are checked only by the assertions that
 need no line state (P2, ``p4_r_state`` and ``p4_b_state``).
+
+6 Coverage
+==========
+
+6.1 Measurement
+---------------
+
+``make coverage`` builds the testbench with Verilator line and branch
+coverage (``--coverage-line``) and the cover points of section 6.3
+(``--coverage-user``). Toggle coverage is not collected. Every test of
+``dv/tests/testlist`` runs with its seed, known issues included, and each run
+writes its own database. ``verilator_coverage`` merges them, and
+``dv/coverage/report.py`` prints the line and branch figures per RTL file and
+in total, the exclusions with the points each removed, and every cover point
+with its count. The annotated sources and the list of missed points are
+written to ``coverage/annotated`` and ``coverage/holes.txt`` in the build
+folder.
+
+Only files under ``rtl/`` are counted. A line point is a block of statements
+as Verilator counts it, and a branch point is one arm of an ``if``, a
+``case`` or a conditional operator. A point is counted once per source
+position and is hit when any instance of its module hits it.
+
+The target fails when the total line or branch figure is below 90%, when a
+cover point is missed, when an exclusion matches no point, when a test that is
+not marked known-issue fails, or when a passing run leaves no database.
+
+6.2 Exclusions
+--------------
+
+Exclusions are kept in ``dv/coverage/exclusions.tsv``, one per line with the
+file, the kind of point, a pattern and the reason. The pattern is matched
+against the source line of the point joined with the line below it, so that
+one ``default`` arm can be told from another. Table 6 lists the exclusions.
+
+.. list-table:: Table 6. Coverage exclusions
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - File
+     - Points
+     - Reason
+   * - ``sal_mbd.sv``
+     - 1 line
+     - Default arm of the barrier state case, which lists every state. The
+       state register is only loaded with listed states.
+   * - ``sal_mbd_dvm.sv``
+     - 3 lines
+     - Default arms of the DVM message, Sync and Complete state cases, each
+       of which lists every state.
+   * - ``sal_regs.sv``
+     - 2 branches
+     - Saturation of the 32-bit error count, which takes 2^32 errors. The
+       normal arm sits on the same line and is excluded with it.
+
+6.3 Cover points
+----------------
+
+The cover points are covergroups in the monitors of ``dv/coverage/``, which
+``sal_cover_bind.sv`` binds into the design in the coverage build only.
+``sal_cover_points`` watches the block ports. It keeps each request from its
+address handshake to its last R beat or its B, the snoops in flight per
+cluster in AC order, the memory writes that await their B, and the mode and
+enable registers as written over APB. Where the ports cannot show a case,
+three small monitors read unit ports: ``sal_cover_victims`` on
+``sal_tracker_place``, ``sal_cover_admission`` on ``sal_ingress`` and
+``sal_cover_errors`` on the error inputs of ``sal_regs``. Table 7 lists the
+groups.
+
+.. list-table:: Table 7. Cover point groups
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Group
+     - Bins
+     - Cases
+   * - ``request_cg``
+     - 34
+     - Each opcode at its handshake from a cluster (23) and each opcode that
+       an I/O port may send (10), and a cluster-only opcode sent by an I/O
+       port
+   * - ``response_cg``
+     - 19
+     - Shared and unique grants for each read that may get them, PassDirty
+       on ReadShared, ReadUnique and a CleanUnique performed as ReadUnique,
+       SLVERR for each request class, and a refused read longer than a line
+   * - ``snoop_cg``
+     - 34
+     - Each snoop opcode with each answer that Table 16 of the interface
+       specification allows: no data, clean data, dirty data and Error
+   * - ``race_cg``
+     - 10
+     - Race rule 1 for each of WriteBack, WriteClean, WriteEvict and Evict,
+       stale (an invalidating snoop reached the requester while the request
+       was open) and current (only a non-invalidating snoop did). Race rule
+       2 both ways, a lost copy answered with four beats and a kept copy
+       answered with one dataless beat.
+   * - ``event_cg``
+     - 19
+     - The admission and ordering rules R1 to R7, barriers, DVM, modes and
+       reset as Table 8 defines them
+   * - ``victim_cg``
+     - 4
+     - A victim placed on an idle line, ahead of a head that has not started,
+       behind a started head with requests queued after it, and behind a
+       started head that is the last on its line
+   * - ``admission_cg``
+     - 3
+     - An ordinary request that waits for a tracker while the writebacks are
+       at ``WRITEBACK_LIMIT`` (rule R4), an I/O request over
+       ``IO_LINE_LIMIT`` on its line (rule R6), and a refused request taking
+       a tracker
+   * - ``error_cg``
+     - 16
+     - Each of the 15 error kinds of Table 29 of the interface specification,
+       and errors from two sources in one cycle
+
+Table 8 gives the port events of ``event_cg``.
+
+.. list-table:: Table 8. Events of event_cg
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Bin
+     - Event
+   * - ``r1_read_behind_posted_write``
+     - A read of a line is taken while a memory write of that line awaits
+       its B
+   * - ``r2_cluster_write_unique_done``
+     - The B of a WriteUnique or WriteLineUnique from a cluster
+   * - ``r3_same_id_other_line``
+     - A line request is taken with the port, channel and ID of an open
+       request to another line
+   * - ``r4_writeback_at_limit_trackers_full``
+     - A writeback is taken while ``WRITEBACK_LIMIT`` writebacks and
+       ``NUM_TRACKERS - NUM_RESERVED`` requests are open
+   * - ``r5_disable_with_own_sync``
+     - A cluster's enable is cleared while its own Sync is open
+   * - ``r6_io_second_on_line``
+     - An I/O port sends a request to a line on which it has one open
+   * - ``r7_ar_and_aw_together``
+     - AR and AW are valid together at a port and one of them is taken
+   * - ``r7_aw_waits_for_w_room``
+     - AW is held while four writes of the port wait for W beats
+   * - ``barrier_behind_open_request``
+     - A barrier half is taken while the port has a line request open on
+       the same channel
+   * - ``barrier_sync_behind_posted_write``
+     - A synchronization barrier is taken while a memory write awaits its B
+   * - ``barrier_from_io``
+     - A barrier half from an I/O port
+   * - ``dvm_sync_to_disabled_target``
+     - A Sync is taken while another cluster's enable is clear
+   * - ``mode_to_broadcast_in_traffic``, ``mode_to_filter_in_traffic``
+     - The mode is switched either way while requests are open
+   * - ``disable_in_traffic``, ``reenable``
+     - An enable is cleared while requests are open, and set again
+   * - ``reset_in_traffic``
+     - Reset is asserted while requests are open
+   * - ``reset_during_clear``
+     - Reset is asserted again before the filter clear has ended
+   * - ``reset_first_cycle_access``
+     - A request is taken in the first cycle that READY is high after reset
+
+6.4 Results
+-----------
+
+Table 9 gives the figures of the last run of ``make coverage``, made on the
+design at full size with all 76 runs of the test list passing and the
+exclusions of Table 6 applied. It took 874 s with ``JOBS=3`` on a shared
+eight-core machine under a load of 13 to 19, of which 667 s was the
+testbench build. All 139 cover points were hit.
+
+.. list-table:: Table 9. Line and branch coverage per file
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines hit
+     - Branches hit
+   * - ``sal_data_buffer.sv``
+     - 40 of 40
+     - 40 of 40
+   * - ``sal_data_r_stream.sv``
+     - 12 of 12
+     - 48 of 48
+   * - ``sal_ingress.sv``
+     - 68 of 68
+     - 40 of 40
+   * - ``sal_mbd.sv``
+     - 40 of 40
+     - 49 of 50
+   * - ``sal_mbd_dvm.sv``
+     - 36 of 36
+     - 62 of 62
+   * - ``sal_mem_port.sv``
+     - 30 of 30
+     - 48 of 48
+   * - ``sal_mem_queue.sv``
+     - 23 of 24
+     - 20 of 20
+   * - ``sal_regs.sv``
+     - 19 of 19
+     - 24 of 24
+   * - ``sal_snoop_engine.sv``
+     - 36 of 37
+     - 78 of 78
+   * - ``sal_snoop_filter_bank.sv``
+     - 41 of 41
+     - 66 of 66
+   * - ``sal_tracker_ack.sv``
+     - 6 of 6
+     - 18 of 18
+   * - ``sal_tracker_alloc.sv``
+     - 27 of 27
+     - 18 of 18
+   * - ``sal_tracker_entry.sv``
+     - 22 of 22
+     - 122 of 122
+   * - ``sal_tracker_issue.sv``
+     - 24 of 24
+     - 32 of 32
+   * - ``sal_tracker_pick.sv``
+     - 3 of 3
+     - 2 of 2
+   * - ``sal_tracker_place.sv``
+     - 21 of 21
+     - 16 of 18
+   * - ``sal_tracker_table.sv``
+     - 41 of 41
+     - 54 of 54
+   * - ``common/``, six files
+     - 23 of 23
+     - 44 of 44
+   * - Total
+     - 512 of 514 (99.6%)
+     - 781 of 784 (99.6%)
+
+``sal_home_node.sv``, ``sal_snoop_filter.sv`` and the packages hold no
+statement blocks of their own and do not appear. Table 10 lists the points
+that no test reaches, with the feature each belongs to.
+
+.. list-table:: Table 10. Points not reached
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Point
+     - Feature
+   * - ``sal_mbd.sv``, B output held
+     - A barrier or refused-request B from ``sal_mbd`` that finds its B
+       channel stalled. ``barrier_b_backpressure`` stalls every B at random
+       and does not reach it.
+   * - ``sal_mem_queue.sv``, wait moved to a write as it issues
+     - A request that waits in a memory port queue behind a queued write of
+       its line, when that write leaves. ``memport_write_chain`` chains two
+       I/O writes and a read of one line behind a held B, but the second
+       write keeps its line until it leaves the port, so the read never
+       queues behind it.
+   * - ``sal_snoop_engine.sv``, job with no targets
+     - A snoop job that reaches the engine with no target left, as when its
+       only target leaves the domain between the decision and the issue
+       (interface specification, section 10.3).
+   * - ``sal_tracker_place.sv``, second victim slot, two branches
+     - A second filter victim of one bank that arrives while the first still
+       waits for its place. ``victim_burst_one_bank`` makes victims back to
+       back in both banks and reaches the pop-and-push case only.

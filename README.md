@@ -48,8 +48,8 @@ The features below are built and exercised by the tests that `make test` runs.
 
 ## Use
 
-The test command is `make lint elab test mutants`, which `.ci/run` calls
-after it installs what it needs. The RTL file list is `rtl/sal_home_node.f`
+The test command is `make lint elab test mutants coverage`, which `.ci/run`
+calls after it installs what it needs. The RTL file list is `rtl/sal_home_node.f`
 and the testbench list is `dv/sal_tb.f`.
 
 | Target | What it does |
@@ -57,6 +57,7 @@ and the testbench list is `dv/sal_tb.f`.
 | `make lint` | Verilator `-Wall` and slang on the design at full and layout size, and the testbench |
 | `make elab` | Yosys reads the design and fails on a latch, loop, initial value, undriven or multiply driven net |
 | `make test` | Builds the testbench with Verilator and runs every test in `dv/tests/testlist` |
+| `make coverage` | Builds the testbench with line, branch and cover-point coverage, runs every test of the list, merges the databases and fails below 90% of the RTL's lines or branches, on a missed cover point or on an exclusion of `dv/coverage/exclusions.tsv` that matches nothing |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of `rtl/`, builds the testbench and runs the row's test, and fails unless every row is killed, proved equivalent or waived |
 | `make formal` | Runs every task of `formal/sal_home_node.sby` and fails on a task that fails, times out or is undecided (outside CI) |
 | `make model` | Runs the two Murphi models in `model/` (outside CI) |
@@ -95,6 +96,8 @@ names the make target and the test that measured it.
 | Layout size, worst setup slack before placement at 425 MHz | +482 ps | 0 or more | `make synth SIZE=layout` |
 | Message model, states and run time | 6,611,500, 132 s | 300 s | `make model` |
 | Pipeline model, states and run time | 2,021,877, 59 s | 300 s | `make model` |
+| RTL lines and branches covered, 6 points excluded | 99.6%, 99.6% | 90% | `make coverage` |
+| Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants of sal_mbd and sal_regs, killed, proved or waived | 3 killed, 2 waived of 5 | every row | `make mutants` |
 
 The table below gives the cells per unit at layout size after synthesis
@@ -131,5 +134,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Mutants of the other units not drawn | Only the five rows of sal_mbd and sal_regs are in the table. The other units' 25 rows are drawn with the same script. |
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
 | Architecture changes not yet reviewed | Other lines passing a held request in the memory ports, and the replay register and stream credits of the line data buffer, have not had the independent review that the rules R6 and R7 had. |
-| No coverage target | Line, branch and cover-point coverage is not yet measured. |
+| Coverage points not reached | Five of 1,298 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and two branches of a second victim waiting for placement in one bank. `doc/verification.rst` names the feature of each. |
+| Coverage run time on an idle machine | `make coverage` took 874 s with `JOBS=3` on a shared machine under a load of 13 to 19, 667 s of it the build. Its time on eight idle cores has not been measured. |
 | Testbench build time | The Verilator build takes about four minutes on eight cores, and each mutant builds its own testbench. |
