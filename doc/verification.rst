@@ -550,8 +550,8 @@ Table 8 gives the port events of ``event_cg``.
 
 Table 9 gives the figures of the last run of ``make coverage``, made on the
 design at full size with all 76 runs of the test list passing and the
-exclusions of Table 6 applied. It took 874 s with ``JOBS=3`` on a shared
-eight-core machine under a load of 13 to 19, of which 667 s was the
+exclusions of Table 6 applied. It took 664 s with ``JOBS=3`` on a shared
+eight-core machine under a load of about 16, of which 477 s was the
 testbench build. All 139 cover points were hit.
 
 .. list-table:: Table 9. Line and branch coverage per file
@@ -632,7 +632,8 @@ that no test reaches, with the feature each belongs to.
    * - ``sal_mbd.sv``, B output held
      - A barrier or refused-request B from ``sal_mbd`` that finds its B
        channel stalled. ``barrier_b_backpressure`` stalls every B at random
-       and does not reach it.
+       and also holds the B of a write while the AW half of a second barrier
+       is refused, and does not reach it.
    * - ``sal_mem_queue.sv``, wait moved to a write as it issues
      - A request that waits in a memory port queue behind a queued write of
        its line, when that write leaves. ``memport_write_chain`` chains two

@@ -205,7 +205,8 @@ package sal_coverage_test_pkg;
   // ==========================================================================
 
   // Writes and barriers from one I/O port and one cluster, with every B and
-  // R channel stalled at random, so a barrier B waits for its channel.
+  // R channel stalled at random, so a barrier B waits for its channel. Then a
+  // second barrier is refused while the B channel of IO0 is held.
   task automatic test_barrier_b_backpressure(sal_tb_env env);
     sal_tb_request requests          [$];
     sal_tb_request request;
@@ -233,6 +234,41 @@ package sal_coverage_test_pkg;
       foreach (requests[index]) env.wait_done(requests[index]);
       requests.delete();
     end
+    env.wait_idle();
+    env.set_backpressure(100);
+
+    // The B of a write waits at IO0 while the AW half of a second barrier is
+    // refused, so the refusal's B finds the channel taken. The AR half of the
+    // first barrier is done by then, so the second AR half is served.
+    env.memory.b_valid_percent = 0;
+    request = env.io[0].make_request(OP_WRITE_NO_SNOOP, line + 34'd200);
+    request.id = 8'h11;
+    env.io[0].submit(request);
+    requests.push_back(request);
+    for (int half = 0; half < 2; half++) begin
+      request = new_request(NUM_CLUSTERS, OP_BARRIER_MEMORY, '0, 8'h40, 0, 0);
+      request.is_write = half == 1;
+      env.io[0].submit(request);
+      requests.push_back(request);
+    end
+    foreach (requests[index]) wait_issued(env, requests[index]);
+    env.wait_done(requests[1]);
+    env.io[0].b_ready_percent  = 0;
+    env.memory.b_valid_percent = 100;
+    env.wait_edges(100);
+    if (requests[0].done)
+      tb_fail($sformatf("%s answered while B was stalled", requests[0].describe()));
+    for (int half = 0; half < 2; half++) begin
+      request                = new_request(NUM_CLUSTERS, OP_BARRIER_MEMORY, '0, 8'h41, 0, 0);
+      request.is_write       = half == 1;
+      request.rejected       = half == 1;
+      request.error_expected = half == 1;
+      env.io[0].submit(request);
+      requests.push_back(request);
+    end
+    env.wait_edges(100);
+    env.io[0].set_backpressure(100);
+    foreach (requests[index]) env.wait_done(requests[index]);
     env.wait_idle();
     env.finish();
   endtask
