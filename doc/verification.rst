@@ -551,7 +551,7 @@ Table 8 gives the port events of ``event_cg``.
 Table 9 gives the figures of the last run of ``make coverage``, made on the
 design at full size with all 76 runs of the test list passing and the
 exclusions of Table 6 applied. It took 664 s with ``JOBS=3`` on a shared
-eight-core machine under a load of about 16, of which 477 s was the
+eight-core machine under a load of 10 to 13, of which 477 s was the
 testbench build. All 139 cover points were hit.
 
 .. list-table:: Table 9. Line and branch coverage per file

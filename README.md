@@ -135,5 +135,5 @@ Each line is a miss or a gap that is known and not yet closed.
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
 | Architecture changes not yet reviewed | Other lines passing a held request in the memory ports, and the replay register and stream credits of the line data buffer, have not had the independent review that the rules R6 and R7 had. |
 | Coverage points not reached | Five of 1,298 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and two branches of a second victim waiting for placement in one bank. `doc/verification.rst` names the feature of each. |
-| Coverage run time on an idle machine | `make coverage` took 664 s with `JOBS=3` on a shared machine under a load of about 16, 477 s of it the build. Its time on eight idle cores has not been measured. |
+| Coverage run time on an idle machine | `make coverage` took 664 s with `JOBS=3` on a shared machine under a load of 10 to 13, 477 s of it the build. Its time on eight idle cores has not been measured. |
 | Testbench build time | The Verilator build takes about four minutes on eight cores, and each mutant builds its own testbench. |
