@@ -347,10 +347,11 @@ ingress.
        never comes. Later requests of the line wait for that B, and once four
        of them fill the queue the port takes nothing more.
      - High
-     - None yet. W beats must be offered without waiting for AWREADY, and a
-       posted write must count as taken only after both its AW and its last
-       W beat. Listed as a known issue.
-     - review2_mem_aw_after_w (make test), known issue. It fails by timeout.
+     - W beats are offered as soon as they are drained, in AW order, without
+       waiting for AWREADY. A posted write counts as taken once both its AW
+       and its last W beat have been handshaken. Same-line order and the
+       error path still follow from the B.
+     - review2_mem_aw_after_w (make test).
    * - DR25
      - With the AW turn set, AWVALID of a port drops its ARREADY in the same
        cycle, and with the AR turn ARVALID drops AWREADY. That is a

@@ -415,21 +415,32 @@ module sal_mem_port
       .o_count(w_count)
   );
 
-  // W beats of a write follow its AW handshake, so a posted write completes
-  // on its last W beat and at most one posted event occurs per cycle.
+  // W beats go out as soon as they are drained, without waiting for AWREADY,
+  // because a slave may hold AWREADY until it sees WVALID. A write is posted
+  // once both its AW and its last W beat have been taken, and since each
+  // channel takes at most one write per cycle, so does the posted event.
   logic [AW_AHEAD_WIDTH-1:0] aw_ahead_r;
+  logic [AW_AHEAD_WIDTH-1:0] w_ahead_r;
   logic                      aw_taken;
+  logic                      aw_done;
+  logic                      w_done;
+  logic                      write_posted;
 
   assign aw_taken     = o_aw_valid && i_aw_ready;
-  assign o_w_valid    = (w_head_valid || i_drain_data_valid) && aw_ahead_r != '0;
+  assign o_w_valid    = w_head_valid || i_drain_data_valid;
   assign w_taken      = o_w_valid && i_w_ready;
   assign w_last_taken = w_taken && o_w.last;
+  assign aw_done      = aw_taken || aw_ahead_r != '0;
+  assign w_done       = w_last_taken || w_ahead_r != '0;
+  assign write_posted = aw_done && w_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_ahead_r <= '0;
+      w_ahead_r  <= '0;
     end else begin
-      aw_ahead_r <= aw_ahead_r + AW_AHEAD_WIDTH'(aw_taken) - AW_AHEAD_WIDTH'(w_last_taken);
+      aw_ahead_r <= aw_ahead_r + AW_AHEAD_WIDTH'(aw_taken) - AW_AHEAD_WIDTH'(write_posted);
+      w_ahead_r  <= w_ahead_r + AW_AHEAD_WIDTH'(w_last_taken) - AW_AHEAD_WIDTH'(write_posted);
     end
   end
 
@@ -447,7 +458,7 @@ module sal_mem_port
       .o_ready(order_room),
       .i_data (write_id),
       .o_valid(order_valid),
-      .i_ready(w_last_taken),
+      .i_ready(write_posted),
       .o_data (order_id),
       .o_count()
   );
@@ -456,12 +467,12 @@ module sal_mem_port
     if (!i_rst_n) begin
       o_write_posted_valid <= 1'b0;
     end else begin
-      o_write_posted_valid <= w_last_taken;
+      o_write_posted_valid <= write_posted;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_last_taken) begin
+    if (write_posted) begin
       o_write_posted.tracker <= TRACKER_WIDTH'(write_tracker_r[order_id]);
       o_write_posted.error   <= 1'b0;
     end
@@ -597,6 +608,15 @@ module sal_mem_port
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_taken |-> order_valid)
   else $error("sal_mem_port %0d: W beat with no write in order", PORT_INDEX);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_posted |-> order_valid)
+  else $error("sal_mem_port %0d: write posted with no write in order", PORT_INDEX);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_ahead_r == '0 || w_ahead_r == '0)
+  else $error("sal_mem_port %0d: AW and W both ahead of the posted writes", PORT_INDEX);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_ahead_r <= AW_AHEAD_WIDTH'(1))
+  else $error("sal_mem_port %0d: W ran ahead of more than one AW", PORT_INDEX);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> 32'(w_count) < W_DEPTH)
   else $error("sal_mem_port %0d: W FIFO overflow", PORT_INDEX);
