@@ -130,6 +130,5 @@ Each line is a miss or a gap that is known and not yet closed.
 | Proof harness parameters | The harness still sets `IO_LINE_LIMIT` to 2, its value before rule R6 changed, and its results in `doc/verification.rst` come from that setting. |
 | Mutants of the other units not drawn | Only the five rows of sal_mbd and sal_regs are in the table. The other units' 25 rows are drawn with the same script. |
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
-| Ingress READY follows VALID of the other channel | ARREADY and AWREADY of a port depend in the same cycle on AWVALID and ARVALID, an input-to-output path that AXI4 forbids (design review DR25). |
 | No coverage target | Line, branch and cover-point coverage is not yet measured. |
 | Testbench build time | The Verilator build takes about four minutes on eight cores, and each mutant builds its own testbench. |
