@@ -30,7 +30,7 @@ declare -A UNIT_FILES=(
   [sal_snoop_filter]="rtl/sal_snoop_filter.sv rtl/sal_snoop_filter_bank.sv"
   [sal_snoop_engine]="rtl/sal_snoop_engine.sv"
   [sal_data_buffer]="rtl/sal_data_buffer.sv rtl/sal_data_r_stream.sv"
-  [sal_mem_port]="rtl/sal_mem_port.sv"
+  [sal_mem_port]="rtl/sal_mem_port.sv rtl/sal_mem_queue.sv"
   [sal_mbd]="rtl/sal_mbd.sv rtl/sal_mbd_dvm.sv"
   [sal_regs]="rtl/sal_regs.sv"
 )
