@@ -11,5 +11,6 @@ dv/tests/sal_system_test_pkg.sv
 formal/sal_props.sv
 dv/tb/sal_tb_bind.sv
 dv/tests/sal_mem_test_pkg.sv
+dv/tests/sal_mutant_test_pkg.sv
 dv/tb/sal_tb.sv
 dv/tb/sal_tb_exit.cpp

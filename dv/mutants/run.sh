@@ -24,6 +24,19 @@ selected=" $* "
 
 mkdir -p "$build"
 
+# Compiler cache
+# Every row builds the whole testbench, but only the generated files that hold
+# the mutated line differ, so their objects are shared through ccache. The
+# cache sits in the build folder because HOME may be empty, and its base
+# folder makes the per-row tree paths match.
+command -v ccache > /dev/null || { echo "error: ccache is not on PATH" >&2; exit 1; }
+export OBJCACHE=ccache
+export CCACHE_DIR=$build/ccache
+export CCACHE_BASEDIR=$build
+export CCACHE_NOHASHDIR=1
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE=20G
+
 # ============================================================================
 # One row
 # ============================================================================
@@ -51,11 +64,13 @@ apply_row() {
     }' "$file" > "$tree/$file"
 }
 
-# Mutant builds skip C++ optimization and keep going past lint warnings
+# Mutant builds skip C++ optimization and keep going past lint warnings. The
+# C++ is cut into many small groups, so a mutant recompiles only the few that
+# hold its line and takes the rest from the cache.
 build_tree() {
   local tree=$1
   (cd "$tree" && verilator --binary --quiet-build --quiet-stats --timing --assert -j 2 \
-     --x-initial unique --x-assign unique -Wno-fatal --top-module sal_tb \
+     --output-groups 24 --x-initial unique --x-assign unique -Wno-fatal --top-module sal_tb \
      -Mdir sim -o Vsal_tb -CFLAGS -O0 rtl/lint/verilator.vlt -f dv/sal_tb.f)
 }
 

@@ -281,6 +281,7 @@ module sal_tb;
       if (!found) sal_mbd_test_pkg::run_mbd_test(test_name, env, found);
       if (!found) sal_system_test_pkg::run_system_test(test_name, env, found);
       if (!found) sal_mem_test_pkg::run_mem_test(test_name, env, found);
+      if (!found) sal_mutant_test_pkg::run_mutant_test(test_name, env, found);
       if (!found) sal_test_pkg::run_test(test_name, env);
     end
   end
