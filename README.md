@@ -64,9 +64,13 @@ and the testbench list is `dv/sal_tb.f`.
 
 The mutant table holds deliberate test bugs, one line each, drawn by
 `dv/mutants/draw.sh` with a fixed random source. A unit gets its share of the
-30 mutants by logic lines, and half of the rows sit on control lines. Only
-sal_mbd (four rows) and sal_regs (one row) have been drawn so far. The other
-units are drawn later with the same script, which only adds rows.
+30 mutants by logic lines, and half of the rows sit on control lines. Every
+unit has been drawn, and the rounding of the shares gives 31 rows (16 control,
+15 data). The memory port's share counts the lines of `sal_mem_queue` with
+those of `sal_mem_port`. A later draw only adds rows. Each row builds its own
+testbench without C++ optimization, and `dv/mutants/run.sh` passes the
+compiler through ccache with the cache in the build folder, so a row
+recompiles only the generated files that its line changes.
 
 Interface, registers and rules are in `doc/interface.rst`. The design review
 table is `doc/design_review.rst`, the proofs are described in
