@@ -181,7 +181,7 @@ package sal_mutant_test_pkg;
       end
     end
     foreach (queued[index]) wait_issued(env, queued[index]);
-    if (heads[0].acked || current_edge - start_edge > longint'(HEAD_ACK_DELAY / 2))
+    if (heads[0].acked || current_edge - start_edge > longint'(HEAD_ACK_DELAY) / 2)
       tb_fail("the queued reads were not all accepted while the heads held their lines");
 
     foreach (heads[index]) env.wait_acked(heads[index]);
