@@ -69,8 +69,8 @@ unit has been drawn, and the rounding of the shares gives 31 rows (16 control,
 15 data). The memory port's share counts the lines of `sal_mem_queue` with
 those of `sal_mem_port`. A later draw only adds rows. Each row builds its own
 testbench without C++ optimization, and `dv/mutants/run.sh` passes the
-compiler through ccache with the cache in the build folder, so a row
-recompiles only the generated files that its line changes.
+compiler through ccache with the cache in the build folder, so objects that
+a row leaves unchanged come from the cache.
 
 Interface, registers and rules are in `doc/interface.rst`. The design review
 table is `doc/design_review.rst`, the proofs are described in
@@ -99,7 +99,7 @@ names the make target and the test that measured it.
 | Layout size, worst setup slack before placement at 425 MHz | +340 ps | 0 or more | `make synth SIZE=layout` |
 | Message model, states and run time | 6,611,500, 132 s | 300 s | `make model` |
 | Pipeline model, states and run time | 2,021,877, 59 s | 300 s | `make model` |
-| Mutants of sal_mbd and sal_regs, killed, proved or waived | 3 killed, 2 waived of 5 | every row | `make mutants` |
+| Mutants, killed, proved or waived | 26 killed, 2 waived, 3 survived of 31 | every row | `make mutants` |
 
 The table below gives the cells per unit at layout size after synthesis
 (`make synth SIZE=layout`). The full size has not been synthesized since the
@@ -132,8 +132,10 @@ Each line is a miss or a gap that is known and not yet closed.
 | Completion proof is shallow | It shows a 28-cycle bound to depth 32, which covers only the first requests after reset, not the bound of the specification. |
 | DR3 and DR7 witnesses not found | The reach tasks found no DR3 case by cycle 20 and no DR7 case by cycle 19. |
 | Proof harness parameters | The harness still sets `IO_LINE_LIMIT` to 2, its value before rule R6 changed, and its results in `doc/verification.rst` come from that setting. |
-| Mutants of the other units not drawn | Only the five rows of sal_mbd and sal_regs are in the table. The other units' 25 rows are drawn with the same script. |
-| Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. A later equivalent row has no waiver left. |
+| Mutant M06 survives | The filter bank reads a set while its victim still waits to be placed. The read sees the row as it is after placement, and the outcome differs only when placement waits long enough for the read to finish its lookup first. victim_set_race, with four victims placed at once, has not reached that case, and the row is not proved equivalent. |
+| Mutant M12 survives | The line data buffer signals ready to sal_mbd when the offered stream names no port. sal_mbd only names one of the seven ports, so the row is equivalent from reset, but eqy proves from any state and cannot show it, and no waiver is left. |
+| Mutant M30 survives | It changes the reset value of the memory port's W beat counter, which is read only inside a burst and is written by the burst's first beat. The row is equivalent from reset, but like M02 and M12 it cannot be proved by eqy, which starts from any state, and no waiver is left. |
+| Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. |
 | Architecture changes not yet reviewed | Other lines passing a held request in the memory ports, and the replay register and stream credits of the line data buffer, have not had the independent review that the rules R6 and R7 had. |
 | No coverage target | Line, branch and cover-point coverage is not yet measured. |
-| Testbench build time | The Verilator build takes about four minutes on eight cores, and each mutant builds its own testbench. |
+| Mutant run time | Every row builds the whole testbench. On a quiet machine two rows run at once (M21 and M24) took 2.0 minutes of wall time and 3.9 minutes of CPU together, and under a shared load of 10 to 20 a row took 7 to 21 minutes. ccache helps mainly when rows share a unit, because Verilator flattens the design into one class whose header changes with most mutants. `make mutants JOBS=8` has not been timed as a whole. |
