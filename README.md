@@ -138,4 +138,4 @@ Each line is a miss or a gap that is known and not yet closed.
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. |
 | Architecture changes not yet reviewed | Other lines passing a held request in the memory ports, and the replay register and stream credits of the line data buffer, have not had the independent review that the rules R6 and R7 had. |
 | No coverage target | Line, branch and cover-point coverage is not yet measured. |
-| Mutant run time | Every row builds the whole testbench. On a quiet machine two rows run at once (M21 and M24) took 2.0 minutes of wall time and 3.9 minutes of CPU together, and under a shared load of 10 to 20 a row took 7 to 21 minutes. ccache helps mainly when rows share a unit, because Verilator flattens the design into one class whose header changes with most mutants. `make mutants JOBS=8` has not been timed as a whole. |
+| Mutant run time | Every row builds the whole testbench. On a quiet machine with a warm cache, `dv/mutants/run.sh` took 1.9 minutes of wall time and 4.9 minutes of CPU for three rows at once (M01, M03 and M05), and under a shared load of 10 to 20 a row took 7 to 21 minutes. ccache helps mainly when rows share a unit, because Verilator flattens the design into one class whose header changes with most mutants. `make mutants JOBS=8` has not been timed as a whole. |
