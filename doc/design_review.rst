@@ -379,12 +379,10 @@ ingress.
        which A3.1.1 forbids. A requester that derives AWVALID from ARREADY
        closes a loop.
      - Low
-     - AR and AW READY of a port are high together while its address
-       register and a second register are both empty, so a lone request is
-       still taken at once. An AR and an AW taken in one cycle go to the two
-       registers in turn, and the second enters the address register, the age
-       order and the line order once the first has left (rule R7).
-     - No test, because the testbench drives VALID from flops. The same cone
-       check, run by hand after the change, finds no path from an AR, AW or W
-       input to ``o_ar_ready`` or ``o_aw_ready``. Only ``i_enable`` reaches
-       them.
+     - None yet. READY must come from registered state, at the cost of a
+       cycle for a lone request or a second address register. Listed as a
+       known issue.
+     - No test, because the testbench drives VALID from flops. A Yosys cone
+       check of sal_ingress with flops excluded, run by hand, finds paths from
+       ``i_aw_valid`` to ``o_ar_ready`` and from ``i_ar_valid`` to
+       ``o_aw_ready`` and none within a channel.

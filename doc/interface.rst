@@ -1452,20 +1452,15 @@ request on the line releases it, and it keeps its place in the line order
 (section 5.2). Without the limit, I/O requests could fill all normal trackers
 on one hot line.
 
-**Rule R7.** Each requester port holds at most one address request in its
-address register at the ingress. AR and AW READY of a port are driven from
-registers only. Both are high while the port holds no request, and they stay
-low from a handshake until that request has been admitted or passed to the
-barrier and DVM unit. A refused request is admitted like any other and takes
-a tracker for its error response, so it releases the port too. When AR and AW
-are handshaken in the same cycle, the two channels take the address register
-in turn, and the other request waits in a second register until the first
-has left. For line order (section 5.2) and for the bound of section 6.2, that
-request counts as handshaken in the cycle in which it enters the address
-register. AW READY is also low while four accepted writes of the port still
-wait for W beats, so an accepted write never waits for room to route its W
-data. Without this rule, requests accepted behind a request held by rule R6
-would add its wait to their own.
+**Rule R7.** Each requester port holds at most one address request at the
+ingress. AR and AW READY of a port stay low from a handshake until that
+request has been admitted or passed to the barrier and DVM unit. A refused
+request is admitted like any other and takes a tracker for its error
+response, so it releases the port too. While AR and AW are both valid the
+two channels are served in turn. AW READY is also low while four accepted
+writes of the port still wait for W beats, so an accepted write never waits
+for room to route its W data. Without this rule, requests accepted behind a
+request held by rule R6 would add its wait to their own.
 
 6.2 Bound
 ---------

@@ -131,24 +131,18 @@ module sal_ingress
   // Per-port buffers
   // ==========================================================================
 
-  // Rule R7 leaves a port one address request in its slot. An AR and an AW
-  // taken in the same cycle put the second one in the hold register, which
-  // is not seen by admission or line order until it moves into the slot.
+  // Rule R7 leaves a port at most one address request, so AR and AW share
+  // one register per port and a skid entry is never needed behind it.
   logic                                                active_r;
   logic           [NUM_PORTS-1:0]                      slot_valid_r;
   logic           [NUM_PORTS-1:0]                      slot_is_write_r;
   sal_addr_chan_t [NUM_PORTS-1:0]                      slot_r;
-  logic           [NUM_PORTS-1:0]                      hold_valid_r;
-  logic           [NUM_PORTS-1:0]                      hold_is_write_r;
-  sal_addr_chan_t [NUM_PORTS-1:0]                      hold_r;
-  logic           [NUM_PORTS-1:0]                      port_open;
+  logic           [NUM_PORTS-1:0]                      ar_open;
+  logic           [NUM_PORTS-1:0]                      aw_open;
   logic           [NUM_PORTS-1:0]                      ar_push;
   logic           [NUM_PORTS-1:0]                      aw_push;
-  logic           [NUM_PORTS-1:0]                      both_push;
   logic           [NUM_PORTS-1:0]                      push;
   logic           [NUM_PORTS-1:0]                      pop;
-  logic           [NUM_PORTS-1:0]                      hold_move;
-  logic           [NUM_PORTS-1:0]                      aw_turn_r;
 
   logic           [NUM_PORTS-1:0]                      w_head_valid;
   sal_w_t         [NUM_PORTS-1:0]                      w_head;
@@ -170,40 +164,25 @@ module sal_ingress
     end
   end
 
-  // READY comes from the port's own registers only (AXI A3.1.1)
-  assign port_open  = active_r && i_enable ? ~slot_valid_r & ~hold_valid_r : '0;
-  assign o_ar_ready = port_open;
-  assign o_aw_ready = port_open & w_job_room;
+  assign o_ar_ready = active_r ? ar_open : '0;
+  assign o_aw_ready = active_r ? aw_open : '0;
   assign ar_push    = i_ar_valid & o_ar_ready;
   assign aw_push    = i_aw_valid & o_aw_ready;
-  assign both_push  = ar_push & aw_push;
   assign push       = ar_push | aw_push;
-  assign hold_move  = pop & hold_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
-      hold_valid_r <= '0;
     end else begin
-      slot_valid_r <= (slot_valid_r & ~pop) | push | hold_move;
-      hold_valid_r <= (hold_valid_r & ~pop) | both_push;
+      slot_valid_r <= (slot_valid_r & ~pop) | push;
     end
   end
 
-  // Slot and hold registers
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (hold_move[port]) begin
-        slot_r[port]          <= hold_r[port];
-        slot_is_write_r[port] <= hold_is_write_r[port];
-      end else if (push[port]) begin
-        slot_r[port]          <= aw_push[port] && (aw_turn_r[port] || !ar_push[port]) ?
-                                 i_aw[port] : i_ar[port];
-        slot_is_write_r[port] <= aw_push[port] && (aw_turn_r[port] || !ar_push[port]);
-      end
-      if (both_push[port]) begin
-        hold_r[port]          <= aw_turn_r[port] ? i_ar[port] : i_aw[port];
-        hold_is_write_r[port] <= !aw_turn_r[port];
+      if (push[port]) begin
+        slot_r[port]          <= aw_push[port] ? i_aw[port] : i_ar[port];
+        slot_is_write_r[port] <= aw_push[port];
       end
     end
   end
@@ -245,25 +224,35 @@ module sal_ingress
   // One address request per port (rule R7)
   // ==========================================================================
 
-  // A port takes a new AR or AW only once its slot and hold register are
-  // both empty, and AW also needs room for its W job so that it never waits
-  // for one later. Both channels are open together, so a lone AR or AW is
-  // taken at once. When both are taken, the turn picks the one for the slot.
-  // The other moves into the slot when the first leaves, and is allocated
-  // in the age order only then, as if it had been taken in that cycle.
+  // A port takes a new AR or AW only once its last one has left the buffer,
+  // and AW also needs room for its W job so that it never waits for one
+  // later. The turn only decides between two valid channels, so a channel
+  // valid alone is taken at once. This makes READY follow the other channel's
+  // VALID in the same cycle, which costs a few gates after the input delay.
+  logic [NUM_PORTS-1:0] aw_turn_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_turn_r <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (both_push[port]) begin
-          aw_turn_r[port] <= !aw_turn_r[port];
-        end else if (ar_push[port]) begin
+        if (ar_push[port]) begin
           aw_turn_r[port] <= 1'b1;
         end else if (aw_push[port]) begin
           aw_turn_r[port] <= 1'b0;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic port_free;
+      logic aw_can;
+      port_free = i_enable && !slot_valid_r[port];
+      aw_can = i_aw_valid[port] && w_job_room[port];
+      ar_open[port] = port_free && (!aw_can || !aw_turn_r[port]);
+      aw_open[port] = port_free && w_job_room[port] && (!i_ar_valid[port] || aw_turn_r[port]);
     end
   end
 
@@ -401,7 +390,7 @@ module sal_ingress
   ) u_age (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_allocate(push | hold_move),
+      .i_allocate(push),
       .i_request (candidate),
       .o_oldest  (winner),
       .o_older   (port_older)
@@ -595,7 +584,7 @@ module sal_ingress
   // edge that brings in a late writeback.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      o_port_idle[port] = !slot_valid_r[port] && !hold_valid_r[port] && !push[port] &&
+      o_port_idle[port] = !slot_valid_r[port] && !push[port] &&
           !w_head_valid[port] && !(i_w_valid[port] && o_w_ready[port]) &&
           w_job_count[port] == '0 && !port_in_admit[port] &&
           !(mbd_valid_r && mbd_r.port == PORT_WIDTH'(port));
@@ -651,12 +640,11 @@ module sal_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner))
   else $error("sal_ingress: more than one winner");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (push & (slot_valid_r | hold_valid_r)) == '0)
-  else $error("sal_ingress: address request taken while its port holds one");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ar_push & aw_push) == '0)
+  else $error("sal_ingress: AR and AW taken together on one port");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_valid_r & ~slot_valid_r) == '0)
-  else $error("sal_ingress: hold register full with an empty slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & slot_valid_r) == '0)
+  else $error("sal_ingress: address request taken while its port holds one");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     admit_valid_r |-> !line_blocked[admit_r.port])
