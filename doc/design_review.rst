@@ -380,8 +380,11 @@ ingress.
        closes a loop.
      - Low
      - None yet. READY must come from registered state, at the cost of a
-       cycle for a lone request or a second address register. Listed as a
-       known issue.
+       cycle for a lone request or a second address register. A second
+       register that took the other half of an AR and AW pair in the same
+       cycle was built and withdrawn, because a barrier whose two halves
+       arrived together then never completed (barrier_b_backpressure). Listed
+       as a known issue.
      - No test, because the testbench drives VALID from flops. A Yosys cone
        check of sal_ingress with flops excluded, run by hand, finds paths from
        ``i_aw_valid`` to ``o_ar_ready`` and from ``i_ar_valid`` to

@@ -8,7 +8,10 @@
 # A row is killed when its test fails, the cycle watchdog included. A build
 # error or a wall-clock time-out is no kill. Rows marked eqy must pass their
 # equivalence proof, and waived rows are listed with their reason. Killed and
-# proved rows count as passed, waived rows as skipped.
+# proved rows count as passed, waived rows as skipped. A row whose reason
+# starts with "known issue:" still runs. If it survives it is reported as a
+# known issue with that reason and does not fail the run, like a known-issue
+# line of the test list, and it never counts as a waiver.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -159,13 +162,18 @@ skipped=0
 while IFS=$'\t' read -r id unit file line class operator test seed old new reason; do
   if [ "$selected" != "  " ] && [[ $selected != *" $id "* ]]; then continue; fi
   status=$(cat "$build/$id.status" 2> /dev/null || echo MISSING)
+  known=0
+  [[ $reason == "known issue:"* ]] && known=1
   case $status in
     KILLED | EQUIVALENT) passed=$((passed + 1)) ;;
     WAIVED) skipped=$((skipped + 1)) ;;
+    SURVIVED) if [ $known -eq 1 ]; then skipped=$((skipped + 1)); else failed=$((failed + 1)); fi ;;
     *) failed=$((failed + 1)) ;;
   esac
   printf '%-10s %s %s %s\n' "$status" "$id" "$unit" "$test"
-  test "$status" != WAIVED || echo "           $reason"
+  if [ "$status" = WAIVED ] || { [ "$status" = SURVIVED ] && [ $known -eq 1 ]; }; then
+    echo "           $reason"
+  fi
 done <<< "$rows"
 
 waived=$(awk -F'\t' '!/^#/ && $7 == "waived"' "$TABLE" | wc -l)
