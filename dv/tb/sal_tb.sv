@@ -278,6 +278,7 @@ module sal_tb;
       sal_error_test_pkg::run_error_test(test_name, env, found);
       if (!found) sal_review_test_pkg::run_review_test(test_name, env, found);
       if (!found) sal_review2_test_pkg::run_review2_test(test_name, env, found);
+      if (!found) sal_review3_test_pkg::run_review3_test(test_name, env, found);
       if (!found) sal_model_test_pkg::run_model_test(test_name, env, found);
       if (!found) sal_mbd_test_pkg::run_mbd_test(test_name, env, found);
       if (!found) sal_system_test_pkg::run_system_test(test_name, env, found);
