@@ -389,3 +389,127 @@ ingress.
        check of sal_ingress with flops excluded, run by hand, finds paths from
        ``i_aw_valid`` to ``o_ar_ready`` and from ``i_ar_valid`` to
        ``o_aw_ready`` and none within a channel.
+
+5 Review of the tracker table, snoop engine, filter and barrier unit
+=====================================================================
+
+The RTL of sal_tracker_table, sal_tracker_alloc, sal_tracker_place,
+sal_tracker_issue, sal_tracker_entry, sal_tracker_ack, sal_tracker_pick,
+sal_snoop_filter, sal_snoop_filter_bank, sal_snoop_engine, sal_mbd,
+sal_mbd_dvm and the error log and drain logic of sal_regs was read in full
+and checked against the Salado-HN Interface Specification (sections 2.8, 4,
+5, 6.1, 7, 8 and 10.3). Cases were worked cycle by cycle by hand, and each
+fault below is shown by a top-level test that fails on the present design.
+
+No fault was found in the line queues, victim placement or tracker reserves.
+The cases worked were an admission in the cycle its line's tail releases, an
+admission in the cycle a victim of its line is created and while that victim
+waits for its place, a victim placed ahead of a head whose filter op waits in
+the bank's hold slot, a victim placed behind a started head with and without
+a successor and in the cycle the head releases, a ReadNoSnoop admitted in the
+cycle a victim of its line is created, a refused request in an ID chain, two
+victims and an admission in one cycle against the reserve, grant and claim
+counts, and the acknowledge order at its wrap. A filter op on a line with a
+victim not yet placed is always cancelled in the cycle after the bank takes
+it, so no demoted tracker gets a filter response.
+
+No fault was found in the filter banks. The cases worked were same-set ops in
+consecutive cycles, an op cancelled in the hold slot and in the decide stage,
+two sets closed in one bank with a third victim retried, a hit on an entry
+whose marked clusters are all out of the domain, and a unique hint left by a
+cluster that drained and came back.
+
+No fault was found in snoop matching and collation. The cases worked were a
+CR and the first CD beat of its burst in one cycle, two data responses for
+one request in one cycle, dirty data in a later response than the forwarded
+one, a second round of the one-holder rule whose target has left the domain,
+a line snoop decided before its target left the domain, and the DVM slot and
+job queue pointers at their wrap. The faults found are in the error counts,
+in the admission of DVM jobs and in sal_mbd.
+
+Table 5 lists the faults found. Every test named in it for a fault is in the
+test list as a known issue. The last row is a case that did not fail and is
+kept as a test.
+
+.. list-table:: Table 5. Faults found in the review of the tracker table, snoop engine, filter and barrier unit
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR26
+     - RACK of C0 and C1 and WACK of C2 arrive in one cycle, none with a
+       response to acknowledge. These are three errors, and section 8 has the
+       count go up once for each and the overflow bit set. sal_tracker_ack
+       merges all stray acknowledges of a cycle into one report, and
+       sal_regs counts one event per source and cycle.
+     - Low
+     - None yet. The error sources must pass a count per cycle to sal_regs,
+       or keep each event until it is reported.
+     - review3_stray_ack_same_cycle (make test, known issue). ERROR_COUNT
+       reads 1 with the overflow bit clear, against 3 and set.
+   * - DR27
+     - C0 and C1 send a CR with no snoop outstanding in one cycle, and C1
+       sends another in the next cycle. sal_snoop_engine reports one error
+       flag per cycle and ORs the second CR of C1 into its flag, which is
+       still waiting behind the report of C0, so one error is not counted.
+       Unexpected CD and DVM snoop errors are merged the same way.
+     - Low
+     - None yet. As DR26.
+     - review3_stray_cr_repeat (make test, known issue). ERROR_COUNT reads
+       2 against 3.
+   * - DR28
+     - C0 sends a DVM message that C2 answers 300 cycles later, and then a
+       memory barrier. Tables 25 and 26 answer each barrier half only after
+       all earlier requests of the port have responded, but sal_mbd waits
+       only for the port's trackers, and DVM requests use none. Both halves
+       were answered about 300 cycles before the DVM message.
+     - Medium
+     - None yet. Either sal_mbd also waits for the DVM message, Sync and
+       DVM Complete of the port outstanding when the barrier arrives, or
+       the specification states that barriers do not order DVM requests.
+     - review3_barrier_after_dvm (make test, known issue).
+   * - DR29
+     - C0 holds RREADY low while its DVM Sync is completed, and answers the
+       DVM Complete snoop. It then sends a second Sync before the R handshake
+       of the first. Section 4.8 counts the first Sync until that R
+       handshake and refuses the second with SLVERR. sal_mbd_dvm counts the
+       Sync only until its R stream is handed to the line buffer, so it
+       accepts and forwards the second Sync.
+     - Low
+     - None yet. The Sync record must wait for the R handshake of the Sync
+       at the port, or the specification must end the count when the R is
+       queued.
+     - review3_sync_before_r (make test, known issue).
+   * - DR30
+     - C1 and then C0 read a line with ReadClean from a dirty holder, so two
+       posted writes of the line are owed, and memory answers B after 1,500
+       cycles. The second write waits in memory port 0 behind the first and
+       has no write ID. C0 then sends a synchronization barrier, which Table
+       25 holds until the B of every posted write outstanding in the block.
+       sal_mbd sees only posted writes that hold a memory write ID, so the
+       barrier halves were answered just after the first B (edges 2,708 and
+       2,709) and before the second B (edge 4,211). A posted write still in its tracker is missed
+       the same way.
+     - High
+     - None yet. The posted-write status given to sal_mbd must include the
+       posted writes waiting in the memory port queues and those owed by
+       trackers whose requests have responded.
+     - review3_sync_barrier_queued_write (make test, known issue).
+   * - (none)
+     - C1 holds 64 lines and answers snoops after 200 cycles, and the I/O
+       ports keep ReadOnce requests to those lines outstanding. A DVM message
+       of C0 needs room for two jobs in every cluster's snoop queue, while
+       line jobs need room for one, so line jobs created after the message
+       keep taking the space it waits for.
+     - None shown
+     - None needed so far. No bound is specified for DVM requests.
+     - review3_dvm_behind_snoop_stream (make test) passes. The message
+       waited 1,187 cycles, where the twelve snoops queued or in flight ahead
+       of it take about 300, while C1 answered 63 line snoops. The test
+       checks it against the 2,000-cycle completion target of the
+       requirements. It is kept because no other test makes a DVM
+       job wait for snoop queue room that line jobs keep taking.

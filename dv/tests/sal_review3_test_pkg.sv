@@ -33,6 +33,12 @@ package sal_review3_test_pkg;
   // Memory B delay of the posted writes, far beyond any request
   localparam int POSTED_B_DELAY = 1500;
 
+  // Snoop stream to one slow cluster
+  localparam int STREAM_LINES = 64;
+  localparam int SLOW_SNOOP_DELAY = 200;
+  localparam int STREAM_WARMUP = 500;
+  localparam int DVM_LIMIT = 2000;
+
   // Cycles for a DVM record to move on after the event waited for
   localparam int SYNC_SETTLE = 20;
 
@@ -322,6 +328,75 @@ package sal_review3_test_pkg;
   endtask
 
   // ==========================================================================
+  // DVM message behind a steady stream of line snoops
+  // ==========================================================================
+
+  // C1 holds 64 lines unique and answers each snoop after SLOW_SNOOP_DELAY
+  // cycles, and the three I/O ports keep ReadOnce requests to those lines
+  // outstanding, so the snoop queue of C1 stays nearly full. A DVM message
+  // of C0 sent meanwhile must still be forwarded and answered. No bound is
+  // specified for DVM requests, so the 2,000-cycle completion target of the
+  // requirements is used as the limit.
+  task automatic test_review3_dvm_behind_snoop_stream(sal_tb_env env);
+    line_t         lines       [$];
+    sal_tb_request takes       [$];
+    sal_tb_request message;
+    longint        start_edge;
+    longint        wait_cycles;
+    string         outcome;
+
+    start(env);
+    for (int index = 0; index < STREAM_LINES; index++) begin
+      sal_tb_request take;
+      lines.push_back(34'h0_E800 + 34'(index));
+      take = env.cluster[1].make_request(OP_READ_UNIQUE, lines[index]);
+      env.cluster[1].submit(take);
+      takes.push_back(take);
+    end
+    foreach (takes[index]) env.wait_done(takes[index]);
+    env.cluster[1].snoop_delay_min    = SLOW_SNOOP_DELAY;
+    env.cluster[1].snoop_delay_max    = SLOW_SNOOP_DELAY;
+    env.cluster[1].policy             = SNOOP_POLICY_KEEP;
+    env.cluster[1].clean_data_percent = 100;
+    for (int io = 0; io < NUM_IO_PORTS; io++) begin
+      env.io[io].line_set        = lines;
+      env.io[io].issue_percent   = 100;
+      env.io[io].max_outstanding = 16;
+      env.io[io].traffic_enable  = 1'b1;
+    end
+    env.wait_edges(STREAM_WARMUP);
+
+    message = new_request(0, OP_DVM_MESSAGE, payload(0, 320), DVM_MESSAGE_ID, 0, 0);
+    env.cluster[0].submit(message);
+    wait_issued(env, message);
+    start_edge = current_edge;
+    while (!message.done && current_edge - start_edge < longint'(DVM_LIMIT)) env.wait_edges(1);
+    wait_cycles = current_edge - start_edge;
+    outcome = message.done ? "answered" : "still waiting";
+    tb_note($sformatf(
+            "DVM message %s after %0d cycles, C1 answered %0d snoops",
+            outcome,
+            wait_cycles,
+            env.cluster[1].snoops_answered
+            ));
+    for (int io = 0; io < NUM_IO_PORTS; io++) env.io[io].traffic_enable = 1'b0;
+    env.wait_acked(message);
+    tb_note($sformatf(
+            "DVM message answered %0d cycles after its handshake",
+            message.done_edge - message.issue_edge
+            ));
+    if (wait_cycles >= longint'(DVM_LIMIT))
+      tb_fail($sformatf(
+              "DVM message of C0 not answered within %0d cycles while snoops to C1 kept coming",
+              DVM_LIMIT
+              ));
+    env.cluster[1].snoop_delay_min = 1;
+    env.cluster[1].snoop_delay_max = 8;
+    env.cluster[1].policy          = SNOOP_POLICY_RANDOM;
+    env.finish();
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -331,6 +406,7 @@ package sal_review3_test_pkg;
       "review3_stray_ack_same_cycle":      test_review3_stray_ack_same_cycle(env);
       "review3_stray_cr_repeat":           test_review3_stray_cr_repeat(env);
       "review3_barrier_after_dvm":         test_review3_barrier_after_dvm(env);
+      "review3_dvm_behind_snoop_stream":   test_review3_dvm_behind_snoop_stream(env);
       "review3_sync_before_r":             test_review3_sync_before_r(env);
       "review3_sync_barrier_queued_write": test_review3_sync_barrier_queued_write(env);
       default:                             found = 1'b0;
