@@ -424,8 +424,9 @@ CR and the first CD beat of its burst in one cycle, two data responses for
 one request in one cycle, dirty data in a later response than the forwarded
 one, a second round of the one-holder rule whose target has left the domain,
 a line snoop decided before its target left the domain, and the DVM slot and
-job queue pointers at their wrap. The faults found are in the error counts,
-in the admission of DVM jobs and in sal_mbd.
+job queue pointers at their wrap. The faults found are in the error counts
+of sal_tracker_ack and sal_snoop_engine, in sal_mbd and sal_mbd_dvm, and in
+the posted-write status that sal_mbd reads.
 
 Table 5 lists the faults found. Every test named in it for a fault is in the
 test list as a known issue. The last row is a case that did not fail and is
