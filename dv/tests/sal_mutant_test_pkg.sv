@@ -18,6 +18,7 @@ package sal_mutant_test_pkg;
       "victim_set_race":        test_victim_set_race(env);
       "posted_write_row_reuse": test_posted_write_row_reuse(env);
       "line_queues_full":       test_line_queues_full(env);
+      "victim_wait_set_reads":  test_victim_wait_set_reads(env);
       default:                  found = 1'b0;
     endcase
   endtask
@@ -186,6 +187,123 @@ package sal_mutant_test_pkg;
 
     foreach (heads[index]) env.wait_acked(heads[index]);
     foreach (queued[index]) env.wait_acked(queued[index]);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Set reads while victims of both banks wait for their places
+  // ==========================================================================
+
+  localparam int WAIT_FIRST_SET = 'h300;
+  localparam int WAIT_SETS = 8;
+  localparam int WAIT_ROUNDS = 80;
+  localparam int WAIT_MISSES = 6;
+  localparam int WAIT_RACE_WAYS = 4;
+
+  // Eight sets, four per bank, are held dirty and full, so every miss into
+  // them replaces an entry. Each round the clusters send six misses to sets
+  // and at gaps of zero to two cycles drawn at random, so that victims of
+  // both banks meet in one cycle, a second victim of one bank arrives while
+  // the first still waits for its place, and misses to one set follow each
+  // other. Only one victim is placed per cycle. The I/O ports meanwhile read
+  // resident and replaced lines of the same sets. Section 5.6 of the
+  // interface specification gives the outcome of a read that meets a victim
+  // of its line, and the reference model checks the data of every read and
+  // the memory at the end.
+  task automatic victim_wait_round(sal_tb_env env, sal_tb_rng rng, ref int tags[WAIT_SETS]);
+    int            miss_set  [WAIT_MISSES];
+    int            miss_edge [WAIT_MISSES];
+    sal_tb_request misses    [WAIT_MISSES];
+    sal_tb_request racers    [          $];
+    int            race_edge;
+    int            last_edge;
+
+    // Draw the round
+    foreach (misses[index]) begin
+      miss_set[index]  = rng.below(WAIT_SETS);
+      miss_edge[index] = index == 0 ? 0 : miss_edge[index-1] + rng.range(0, 2);
+    end
+    race_edge = rng.range(1, 8);
+    last_edge = race_edge > miss_edge[WAIT_MISSES-1] ? race_edge : miss_edge[WAIT_MISSES-1];
+
+    // Misses and racing reads
+    for (int edge_count = 0; edge_count <= last_edge; edge_count++) begin
+      foreach (misses[index]) begin
+        if (miss_edge[index] == edge_count) begin
+          int set = miss_set[index];
+          int cluster = rng.below(NUM_CLUSTERS);
+          misses[index] = env.cluster[cluster].make_request(
+              OP_READ_SHARED, line_in_set(WAIT_FIRST_SET + set, tags[set]));
+          env.cluster[cluster].submit(misses[index]);
+          tags[set]++;
+        end
+      end
+      if (race_edge == edge_count) begin
+        for (int port = 0; port < NUM_IO_PORTS; port++) begin
+          for (int way = 0; way < WAIT_RACE_WAYS; way++) begin
+            int set = rng.below(WAIT_SETS);
+            int depth = tags[set] - 1 < SF_WAYS + 2 ? tags[set] - 1 : SF_WAYS + 2;
+            int tag = tags[set] - 1 - rng.below(depth);
+            sal_tb_request request = new_request(
+                NUM_CLUSTERS + port, OP_READ_ONCE, line_in_set(WAIT_FIRST_SET + set, tag), 8'(way)
+            );
+            env.io[port].submit(request);
+            racers.push_back(request);
+          end
+        end
+      end
+      env.wait_edges(1);
+    end
+
+    foreach (misses[index]) env.wait_acked(misses[index]);
+    foreach (racers[index]) env.wait_done(racers[index]);
+
+    // The new lines become dirty, so the victims of later rounds carry data
+    foreach (misses[index]) begin
+      int cluster = misses[index].port;
+      if (is_unique_state(env.cluster[cluster].state_of(misses[index].line)))
+        env.cluster[cluster].store(misses[index].line, env.cluster[cluster].rng.line_data(), '1);
+    end
+  endtask
+
+  task automatic test_victim_wait_set_reads(sal_tb_env env);
+    sal_tb_rng rng = new(env.seed, 500);
+    line_t     lines                    [           $];
+    int        tags                     [   WAIT_SETS];
+    int        victim_snoops;
+    int        log_start                [NUM_CLUSTERS];
+
+    env.memory.fast = 1'b1;
+    env.set_snoop_delay(1, 6);
+    start(env);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
+      env.cluster[cluster].policy = SNOOP_POLICY_PASS;
+
+    for (int set = 0; set < WAIT_SETS; set++) begin
+      fill_set_dirty(env, set % NUM_CLUSTERS, WAIT_FIRST_SET + set, lines);
+      tags[set] = SF_WAYS + 1;
+    end
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
+      log_start[cluster] = env.cluster[cluster].snoop_log.size();
+
+    // Backpressure on R, B, AC, CD and memory from here on
+    env.set_backpressure(70);
+    for (int round = 0; round < WAIT_ROUNDS; round++) victim_wait_round(env, rng, tags);
+    env.wait_idle();
+
+    // The sets stay full, so every miss replaces an entry and snoops its holder
+    victim_snoops = 0;
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
+      for (int index = log_start[cluster]; index < env.cluster[cluster].snoop_log.size(); index++)
+        if (env.cluster[cluster].snoop_log[index].op == SNP_CLEAN_INVALID) victim_snoops++;
+    tb_note(
+        $sformatf(
+        "%0d victim snoops for %0d misses in full sets", victim_snoops, WAIT_MISSES * WAIT_ROUNDS));
+    if (victim_snoops < WAIT_MISSES * WAIT_ROUNDS)
+      tb_fail(
+          $sformatf(
+          "%0d victim snoops for %0d misses in full sets", victim_snoops, WAIT_MISSES * WAIT_ROUNDS
+          ));
     env.finish();
   endtask
 
