@@ -9,7 +9,8 @@
 # rounded and at least one. Rows are added with the test and seed set to "-",
 # which must be filled in before the table is committed and run. The test
 # column names a test of dv/tests/testlist, or "eqy" for a row proved
-# equivalent by dv/mutants/<id>.eqy, or "waived" with the reason in the last
+# equivalent by dv/mutants/<id>.eqy, or "miter" for a row proved equivalent
+# from reset by dv/mutants/<id>.sby, or "waived" with the reason in the last
 # column.
 set -euo pipefail
 cd "$(dirname "$0")/../.."

@@ -7,11 +7,13 @@
 #
 # A row is killed when its test fails, the cycle watchdog included. A build
 # error or a wall-clock time-out is no kill. Rows marked eqy must pass their
-# equivalence proof, and waived rows are listed with their reason. Killed and
-# proved rows count as passed, waived rows as skipped. A row whose reason
-# starts with "known issue:" still runs. If it survives it is reported as a
-# known issue with that reason and does not fail the run, like a known-issue
-# line of the test list, and it never counts as a waiver.
+# equivalence proof. Rows marked miter must pass the unbounded SymbiYosys
+# proof of their own .sby file, which compares the unit with its mutated copy
+# from reset. Waived rows are listed with their reason. Killed and proved
+# rows count as passed, waived rows as skipped. A row whose reason starts
+# with "known issue:" still runs. If it survives it is reported as a known
+# issue with that reason and does not fail the run, like a known-issue line
+# of the test list, and it never counts as a waiver.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -27,12 +29,15 @@ selected=" $* "
 
 mkdir -p "$build"
 
+for tool in ccache sby yosys yosys-abc; do
+  command -v $tool > /dev/null || { echo "error: $tool is not on PATH" >&2; exit 1; }
+done
+
 # Compiler cache
 # Every row builds the whole testbench, but only the generated files that hold
 # the mutated line differ, so their objects are shared through ccache. The
 # cache sits in the build folder because HOME may be empty, and its base
 # folder makes the per-row tree paths match.
-command -v ccache > /dev/null || { echo "error: ccache is not on PATH" >&2; exit 1; }
 export OBJCACHE=ccache
 export CCACHE_DIR=$build/ccache
 export CCACHE_BASEDIR=$build
@@ -118,6 +123,26 @@ prove_row() {
   fi
 }
 
+# A bounded proof is no proof, so a file that does not run in prove mode is
+# reported as NOT-PROVED without being run.
+miter_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5
+  local tree=$build/$id proof=$root/dv/mutants/$id.sby start
+  start=$(date +%s)
+  rm -f "$build/$id.log"
+  if ! apply_row "$file" "$line" "$old" "$new" "$tree"; then
+    echo "LINE-GONE" > "$build/$id.status"
+    return
+  fi
+  if grep -qx 'mode prove' "$proof" &&
+     (cd "$tree" && sby -f -d miter "$proof" > "$build/$id.log" 2>&1); then
+    echo "EQUIVALENT" > "$build/$id.status"
+  else
+    echo "NOT-PROVED" > "$build/$id.status"
+  fi
+  echo "total $(($(date +%s) - start)) s" >> "$build/$id.log"
+}
+
 # ============================================================================
 # Rows
 # ============================================================================
@@ -136,6 +161,9 @@ while IFS=$'\t' read -r id unit file line class operator test seed old new reaso
       ;;
     eqy)
       prove_row "$id" "$file" "$line" "$old" "$new" &
+      ;;
+    miter)
+      miter_row "$id" "$file" "$line" "$old" "$new" &
       ;;
     *)
       if ! awk -v test="$test" -v seed="$seed" '{ sub(/#.*/, "") }

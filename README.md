@@ -60,7 +60,7 @@ The RTL file list is `rtl/sal_home_node.f` and the testbench list is
 | `make elab` | Yosys reads the design and fails on a latch, loop, initial value, undriven or multiply driven net |
 | `make test` | Builds the testbench with Verilator and runs every test in `dv/tests/testlist` |
 | `make coverage` | Builds the testbench with line, branch and cover-point coverage, runs every test of the list, merges the databases and fails below 90% of the RTL's lines or branches, on a missed cover point or on an exclusion of `dv/coverage/exclusions.tsv` that matches nothing |
-| `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of `rtl/`, builds the testbench and runs the row's test, and fails unless every row is killed, proved equivalent, waived or a listed known issue |
+| `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of `rtl/`, builds the testbench and runs the row's test, or proves the row equivalent from reset with SymbiYosys, and fails unless every row is killed, proved equivalent, waived or a listed known issue |
 | `make formal` | Runs every task of `formal/sal_home_node.sby`, each in its own sby call with its own timeout, and fails on a task that fails, times out or is undecided |
 | `make model` | Runs the two Murphi models in `model/` (outside CI) |
 | `make synth SIZE=full` or `SIZE=layout` | OpenROAD flow synthesis on ASAP7 at 425 MHz |
@@ -75,6 +75,17 @@ testbench without C++ optimization, through ccache with the cache in the
 build folder. A row that survives and is neither proved nor waived is marked
 in its reason column as a known issue. It still runs in every `make mutants`,
 is listed below and does not fail the run.
+
+No test can kill M02, M12 or M30. M02 and M30 change a reset value that is
+written before it is read, and M12 differs only for a port number that
+sal_mbd never sends. Each of these rows is
+proved instead by its own SymbiYosys file in `dv/mutants/`, which joins the
+unit and its mutated copy in a miter, asserts reset in the first cycle and
+proves with ABC (scorr, then pdr) that every output matches in every cycle.
+A bounded result counts as not proved. The proofs hold for copies whose
+registers without reset start at zero. The input rules they assume come from
+the unit's own input checks and the AXI4 valid and ready rules. Only M04 is
+waived.
 
 Interface, registers and rules are in `doc/interface.rst`. The design review
 table is `doc/design_review.rst`, the proofs and the coverage are described in
@@ -101,7 +112,7 @@ names the make target and the test that measured it.
 | Seven ports on eight lines, slowest request, broadcast mode | 545 cycles | reported | `make test`, hammer_broadcast |
 | RTL lines and branches covered, 6 points excluded | 99.6% (518 of 520), 99.6% (773 of 776) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
-| Mutants, killed, proved or waived | 26 killed, 2 waived, 3 survived (known issues) of 31 | every row | `make mutants` |
+| Mutants, killed, proved or waived | 26 killed, 3 proved equivalent, 1 waived, 1 survived (known issue) of 31 | every row | `make mutants` |
 | Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 455 s | every property | `make formal` |
 | Message model, states and run time | 6,611,500, 198 s (under load) | 300 s | `make model` |
 | Pipeline model, states and run time | 2,021,877, 100 s (under load) | 300 s | `make model` |
@@ -148,8 +159,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
 | One-way filter in the proofs | The victim tasks use `SF_WAYS` 1, which the simulation check of the filter bank rejects. The proofs read the design with `SYNTHESIS` defined, which leaves the check out. |
 | Mutant M06 survives | The filter bank reads a set while its victim still waits to be placed. The outcome differs only when placement waits long enough for the read to finish its lookup first. victim_set_race, with four victims placed at once, has not reached that case, and the row is not proved equivalent. |
-| Mutant M12 survives | The line data buffer signals ready to sal_mbd when the offered stream names no port. sal_mbd only names one of the seven ports, so the row is equivalent from reset, but eqy proves from any state and cannot show it, and no waiver is left. |
-| Mutant M30 survives | It changes the reset value of the memory port's W beat counter, which is written by a burst's first beat before it is read. The row is equivalent from reset, but like M02 it cannot be proved by eqy, and no waiver is left. |
-| Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. |
+| Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers. At full size the M02 proof did not close in 15 minutes, and the M12 proof would turn the line RAMs of both copies into flip-flops. |
 | Coverage points not reached | Five of 1,298 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and two branches of a second victim waiting for placement in one bank. `doc/verification.rst` names the feature of each. |
-| CI run time | CI runs the test list twice (`make test` and `make coverage`), builds a testbench for each of the 31 mutant rows and runs the proofs, about 45 minutes in all on eight cores. On two cores it is expected to take well over twice as long. |
+| CI run time | CI runs the test list twice (`make test` and `make coverage`), builds a testbench for each of the 27 mutant rows that name a test, proves three rows equivalent and runs the proofs, about 45 minutes in all on eight cores. On two cores it is expected to take well over twice as long. |
