@@ -741,3 +741,97 @@ that no test reaches, with the feature each belongs to.
      - A second filter victim of one bank that arrives while the first still
        waits for its place. ``victim_burst_one_bank`` makes victims back to
        back in both banks and reaches the pop-and-push case only.
+
+7 Mutant equivalence proofs
+===========================
+
+7.1 Miter
+---------
+
+Three rows of the mutant table (M02, M12 and M30) differ from the design in
+no way that a test can see, so ``dv/mutants/run.sh`` proves them equivalent
+instead. Each row has its own SymbiYosys file in ``dv/mutants/``, named after
+the row. It reads the unit twice, once from the mutated copy and once from
+the design, flattens both and joins them on shared inputs with the Yosys
+``miter`` command. A small harness asserts reset in the first cycle and
+leaves it free afterwards, so that reset can also return in mid-operation,
+and asserts that every output of the two copies matches in every cycle.
+
+The copies must start from the same state. Reset sets every control
+register, and every register that reset leaves alone, line RAMs included,
+starts at zero in both copies (``zinit``). This zero start is a condition of
+the proofs. They say nothing about copies whose unreset registers start
+from other equal values.
+
+The proof runs in prove mode with ABC. ``scorr`` first merges the registers
+that match in both copies, and ``pdr`` then proves the miter on what is
+left. ``run.sh`` reports the row as EQUIVALENT only when sby passes on a file
+in prove mode. A failure, a time-out, an undecided result or a bounded check
+is reported as NOT-PROVED and fails the run.
+
+7.2 Rows
+--------
+
+Table 11 gives the size at which each row is proved, the assumptions on the
+inputs and the result. Each assumption is an input check of the unit itself
+or a rule of the interface specification. The times are wall-clock times of
+``run.sh`` with two rows at a time on a shared eight-core machine under a
+load of about 15.
+
+.. list-table:: Table 11. Mutant equivalence proofs
+   :header-rows: 1
+   :widths: 8 26 46 20
+
+   * - Row
+     - Unit and size
+     - Assumptions
+     - Result
+   * - M02
+     - ``sal_mbd`` at proof size (``NUM_CLUSTERS`` 2, ``NUM_PORTS`` 3,
+       ``NUM_TRACKERS`` 4, ``MEM_WRITE_IDS`` 2)
+     - A valid request outside reset carries a barrier or DVM opcode and
+       names a port below ``NUM_PORTS``, and a DVM request names a cluster
+       (the input checks of ``sal_mbd``)
+     - Equivalent, 84 s
+   * - M12
+     - ``sal_data_buffer`` with ``NUM_TRACKERS`` 4, otherwise full size
+     - The sal_mbd stream names a port below ``NUM_PORTS`` while it is valid
+       outside reset (the input check of ``sal_data_buffer``).
+       ``o_mbd_stream_ready`` is compared only while ``i_mbd_stream_valid``
+       is asserted outside reset, because a READY without VALID completes
+       no transfer (section 2.8 of the interface specification)
+     - Equivalent, 526 s
+   * - M30
+     - ``sal_mem_port`` at full size
+     - None
+     - Equivalent, 31 s
+
+At full size the M02 proof did not finish within 15 minutes. The M12 proof
+was not tried at full size, where the line RAMs of each copy (64 lines of 64
+bytes) would become flip-flops.
+
+7.3 Sensitivity
+---------------
+
+Each miter was also run by hand against a copy of the design with a change
+that is visible at the outputs, to show that it finds a real difference.
+Table 12 gives the change and the step of the counterexample.
+
+.. list-table:: Table 12. Miters against visible changes
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Row
+     - Change
+     - Result
+   * - M02
+     - A barrier allocation clears ``trackers_r`` instead of setting it, so
+       the barrier completes without waiting for its trackers
+     - Fails at step 5
+   * - M12
+     - The sal_mbd stream is offered ready when the table stream wins its
+       port
+     - Fails at step 1
+   * - M30
+     - ``drain_beat_r`` advances by two beats instead of one
+     - Fails at step 3
