@@ -792,7 +792,7 @@ load of about 15.
      - A valid request outside reset carries a barrier or DVM opcode and
        names a port below ``NUM_PORTS``, and a DVM request names a cluster
        (the input checks of ``sal_mbd``)
-     - Equivalent, 84 s
+     - Equivalent, 114 s
    * - M12
      - ``sal_data_buffer`` with ``NUM_TRACKERS`` 4, otherwise full size
      - The sal_mbd stream names a port below ``NUM_PORTS`` while it is valid
@@ -800,11 +800,11 @@ load of about 15.
        ``o_mbd_stream_ready`` is compared only while ``i_mbd_stream_valid``
        is asserted outside reset, because a READY without VALID completes
        no transfer (section 2.8 of the interface specification)
-     - Equivalent, 526 s
+     - Equivalent, 698 s
    * - M30
      - ``sal_mem_port`` at full size
      - None
-     - Equivalent, 31 s
+     - Equivalent, 44 s
 
 At full size the M02 proof did not finish within 15 minutes. The M12 proof
 was not tried at full size, where the line RAMs of each copy (64 lines of 64

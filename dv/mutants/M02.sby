@@ -4,6 +4,7 @@
 
 [options]
 mode prove
+vcd_sim on
 timeout 900
 
 # scorr merges the registers that match in both copies, which leaves pdr
@@ -14,6 +15,9 @@ abc scorr; pdr
 # The unit is proved at proof size, because at full size pdr did not close
 # within the timeout.
 [script]
+# SYNTHESIS leaves out the unit's own assertions, which would otherwise
+# be checked on free inputs.
+
 # Mutated copy
 read_slang -D SYNTHESIS --top sal_mbd -G NUM_CLUSTERS=2 -G NUM_PORTS=3 -G NUM_TRACKERS=4 -G MEM_WRITE_IDS=2 rtl/sal_pkg.sv rtl/common/*.sv rtl/sal_mbd_dvm.sv rtl/sal_mbd.sv
 hierarchy -top sal_mbd

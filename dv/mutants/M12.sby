@@ -4,6 +4,7 @@
 
 [options]
 mode prove
+vcd_sim on
 timeout 1800
 
 # scorr merges the registers that match in both copies, which leaves pdr
@@ -15,6 +16,9 @@ abc scorr; pdr
 # flip-flops in the proof. The mutated line does not depend on the tracker
 # count.
 [script]
+# SYNTHESIS leaves out the unit's own assertions, which would otherwise
+# be checked on free inputs.
+
 # Mutated copy, with o_mbd_stream_ready taken out of the miter's own
 # comparison and compared in sal_miter instead
 read_slang -D SYNTHESIS --top sal_data_buffer -G NUM_TRACKERS=4 rtl/sal_pkg.sv rtl/common/*.sv rtl/sal_data_r_stream.sv rtl/sal_data_buffer.sv

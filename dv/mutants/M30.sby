@@ -4,6 +4,7 @@
 
 [options]
 mode prove
+vcd_sim on
 timeout 900
 
 # scorr merges the registers that match in both copies, which leaves pdr
@@ -12,6 +13,9 @@ timeout 900
 abc scorr; pdr
 
 [script]
+# SYNTHESIS leaves out the unit's own assertions, which would otherwise
+# be checked on free inputs.
+
 # Mutated copy
 read_slang -D SYNTHESIS --top sal_mem_port rtl/sal_pkg.sv rtl/common/*.sv rtl/sal_mem_queue.sv rtl/sal_mem_port.sv
 hierarchy -top sal_mem_port
