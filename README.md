@@ -78,14 +78,13 @@ is listed below and does not fail the run.
 
 No test can kill M02, M12 or M30. M02 and M30 change a reset value that is
 written before it is read, and M12 differs only for a port number that
-sal_mbd never sends. Each of these rows is
-proved instead by its own SymbiYosys file in `dv/mutants/`, which joins the
-unit and its mutated copy in a miter, asserts reset in the first cycle and
-proves with ABC (scorr, then pdr) that every output matches in every cycle.
-A bounded result counts as not proved. The proofs hold for copies whose
-registers without reset start at zero. The input rules they assume come from
-the unit's own input checks and the AXI4 valid and ready rules. Only M04 is
-waived.
+sal_mbd never sends. Each of these rows is proved instead by its own
+SymbiYosys file in `dv/mutants/`, which joins the unit and its mutated copy
+in a miter, asserts reset in the first cycle and proves with ABC (scorr,
+then pdr) that every output matches in every cycle. A bounded result counts
+as not proved. The proofs hold for copies whose registers without reset
+start at zero. The input rules they assume come from the unit's own input
+checks and the AXI4 valid and ready rules. Only M04 is waived.
 
 Interface, registers and rules are in `doc/interface.rst`. The design review
 table is `doc/design_review.rst`, the proofs and the coverage are described in
