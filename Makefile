@@ -64,7 +64,10 @@ elab:
 	      in_buffer && /connect \\A / && /[0-9]+'"'"'[01xz]*x/ { from_x = 1 } \
 	      in_buffer && from_x && /connect \\Y / { print "error: undriven " $$3 $$4; found++ } \
 	      END { exit found > 0 }' $(ELAB_DIR)/$(TOP).il
+	yosys -q -l $(ELAB_DIR)/ready.log \
+	  -p 'read_slang -D SYNTHESIS --top sal_ingress -f $(RTL_LIST); script rtl/lint/ready.ys'
 	@echo "elab: no latch, loop, initial value, undriven or multiply driven net"
+	@echo "elab: no path from a requester VALID to AR or AW READY"
 
 # ============================================================================
 # Simulation

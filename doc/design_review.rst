@@ -379,13 +379,23 @@ ingress.
        which A3.1.1 forbids. A requester that derives AWVALID from ARREADY
        closes a loop.
      - Low
-     - None yet. READY must come from registered state, at the cost of a
-       cycle for a lone request or a second address register. A second
-       register that took the other half of an AR and AW pair in the same
-       cycle was built and withdrawn, because a barrier whose two halves
-       arrived together then never completed (barrier_b_backpressure). Listed
-       as a known issue.
-     - No test, because the testbench drives VALID from flops. A Yosys cone
-       check of sal_ingress with flops excluded, run by hand, finds paths from
-       ``i_aw_valid`` to ``o_ar_ready`` and from ``i_ar_valid`` to
-       ``o_aw_ready`` and none within a channel.
+     - AR and AW READY come from flops and are high together while the port
+       holds no request, so a lone request is still taken at once. Of an AR
+       and an AW taken in one cycle, the AR enters the address register and
+       the AW waits in a hold register (rule R7). A first version of this
+       hung barrier_b_backpressure. The write taken with a barrier AR half
+       reached a tracker before sal_mbd sampled the trackers of the port,
+       either because it went first or because it moved up as the barrier
+       left, so the AR half waited for the B of that write, which the test's
+       memory holds until the AR half is answered. The AR now always goes
+       first, and a request behind a barrier is admitted only once sal_mbd
+       has taken the barrier. The wait in the hold register lies outside the
+       bound of section 6.2, like the wait of DR19.
+     - make elab runs a Yosys cone check of sal_ingress with every flop cut
+       and fails on a path from any requester VALID to ``o_ar_ready`` or
+       ``o_aw_ready``. It found the two cross paths before the change and
+       none after. review2_ready_pair (make test) checks that an AR and an
+       AW offered in one cycle on an idle port are both taken at that edge,
+       on every port, that a barrier AR half is answered while the write
+       taken with it waits for its B, and that a barrier AW half waits for
+       the read taken with it.

@@ -1452,27 +1452,32 @@ request on the line releases it, and it keeps its place in the line order
 (section 5.2). Without the limit, I/O requests could fill all normal trackers
 on one hot line.
 
-**Rule R7.** Each requester port holds at most one address request at the
-ingress. AR and AW READY of a port stay low from a handshake until that
-request has been admitted or passed to the barrier and DVM unit. A refused
-request is admitted like any other and takes a tracker for its error
-response, so it releases the port too. While AR and AW are both valid the
-two channels are served in turn. AW READY is also low while four accepted
-writes of the port still wait for W beats, so an accepted write never waits
-for room to route its W data. Without this rule, requests accepted behind a
-request held by rule R6 would add its wait to their own.
+**Rule R7.** Each requester port holds at most one address request in its
+address register at the ingress. AR and AW READY of a port are driven from
+registers only. Both are high while the port holds no request, and both stay
+low from a handshake until every request taken in it has been admitted or
+passed to the barrier and DVM unit. A refused request is admitted like any
+other and takes a tracker for its error response, so it releases the port too.
+When an AR and an AW are handshaken in the same cycle, the AR enters the
+address register and the AW waits in a second register until the AR has left.
+For line order (section 5.2), for barriers (Table 25) and for the bound of
+section 6.2, the AW counts as handshaken in the cycle in which it enters the
+address register. AW READY is also low while four accepted writes of the port
+still wait for W beats, so an accepted write never waits for room to route its
+W data. Without this rule, requests accepted behind a request held by rule R6
+would add its wait to their own.
 
 6.2 Bound
 ---------
 
 The predecessors of a request are the requests to its line that were
-handshaken no later than it and had not released the line at its handshake.
-By section 5.2 the line queue serves all of them before the request, and no
-later request can pass it. Each other cluster has at most one predecessor
-(requester rule 2). Each other I/O port has at most ``IO_LINE_LIMIT`` in the
-line queue (rule R6) and one at the ingress (rule R7), and the request's own
-I/O port has at most ``IO_LINE_LIMIT`` in the line queue. A request therefore
-has at most
+handshaken no later than it and had not released the line at its handshake. By
+section 5.2 the line queue serves all of them before the request, and no later
+request can pass it. Each other cluster has at most one predecessor (requester
+rule 2). Each other I/O port has at most ``IO_LINE_LIMIT`` in the line queue
+(rule R6) and one in its address register (rule R7), and the request's own I/O
+port has at most ``IO_LINE_LIMIT`` in the line queue. A request therefore has
+at most
 
 ``N = NUM_CLUSTERS + NUM_IO_PORTS x (IO_LINE_LIMIT + 1) - 1``
 

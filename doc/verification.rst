@@ -85,12 +85,12 @@ The environment was checked against rules R1 to R7 of the specification
 (section 6, with rule R2 in section 4 and rule R5 in section 10). None of them
 constrains a requester, and the environment leaves room for each to act. The
 I/O port can send both its requests to one line, which rule R6 with
-``IO_LINE_LIMIT`` 1 must hold at the ingress, and every port can offer AR
-and AW together, which rule R7 serves in turn. Writebacks can meet a request
-that waits for a tracker (rule R4) in the coherence and races tasks, and
-WriteUnique reaches the filter update of rule R2 in the ordering, coherence
-and races tasks. Rule R3 needs two IDs and is reached only in the ordering
-task. Rule R5 needs an APB write, which no task makes.
+``IO_LINE_LIMIT`` 1 must hold at the ingress, and every port can offer AR and
+AW together, which rule R7 takes in the same cycle. Writebacks can meet a
+request that waits for a tracker (rule R4) in the coherence and races tasks,
+and WriteUnique reaches the filter update of rule R2 in the ordering,
+coherence and races tasks. Rule R3 needs two IDs and is reached only in the
+ordering task. Rule R5 needs an APB write, which no task makes.
 
 Every choice of the environment (issue, opcode, line, beat, length, snoop
 answer, stalls) is a free input in each cycle. Every wait the environment
@@ -615,7 +615,7 @@ Table 8 gives the port events of ``event_cg``.
    * - ``r6_io_second_on_line``
      - An I/O port sends a request to a line on which it has one open
    * - ``r7_ar_and_aw_together``
-     - AR and AW are valid together at a port and one of them is taken
+     - AR and AW of a port are taken in the same cycle
    * - ``r7_aw_waits_for_w_room``
      - AW is held while four writes of the port wait for W beats
    * - ``barrier_behind_open_request``

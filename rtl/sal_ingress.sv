@@ -131,18 +131,22 @@ module sal_ingress
   // Per-port buffers
   // ==========================================================================
 
-  // Rule R7 leaves a port at most one address request, so AR and AW share
-  // one register per port and a skid entry is never needed behind it.
+  // Rule R7 leaves a port one address request in its slot. An AR and an AW
+  // taken in the same cycle put the AW in the hold register, which admission
+  // and line order see only once it has moved into the slot.
   logic                                                active_r;
   logic           [NUM_PORTS-1:0]                      slot_valid_r;
   logic           [NUM_PORTS-1:0]                      slot_is_write_r;
   sal_addr_chan_t [NUM_PORTS-1:0]                      slot_r;
-  logic           [NUM_PORTS-1:0]                      ar_open;
-  logic           [NUM_PORTS-1:0]                      aw_open;
+  logic           [NUM_PORTS-1:0]                      hold_valid_r;
+  sal_addr_chan_t [NUM_PORTS-1:0]                      hold_r;
+  logic           [NUM_PORTS-1:0]                      port_open;
   logic           [NUM_PORTS-1:0]                      ar_push;
   logic           [NUM_PORTS-1:0]                      aw_push;
+  logic           [NUM_PORTS-1:0]                      both_push;
   logic           [NUM_PORTS-1:0]                      push;
   logic           [NUM_PORTS-1:0]                      pop;
+  logic           [NUM_PORTS-1:0]                      hold_move;
 
   logic           [NUM_PORTS-1:0]                      w_head_valid;
   sal_w_t         [NUM_PORTS-1:0]                      w_head;
@@ -164,25 +168,36 @@ module sal_ingress
     end
   end
 
-  assign o_ar_ready = active_r ? ar_open : '0;
-  assign o_aw_ready = active_r ? aw_open : '0;
+  assign o_ar_ready = port_open;
+  assign o_aw_ready = port_open & w_job_room;
   assign ar_push    = i_ar_valid & o_ar_ready;
   assign aw_push    = i_aw_valid & o_aw_ready;
+  assign both_push  = ar_push & aw_push;
   assign push       = ar_push | aw_push;
+  assign hold_move  = pop & hold_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
+      hold_valid_r <= '0;
     end else begin
-      slot_valid_r <= (slot_valid_r & ~pop) | push;
+      slot_valid_r <= (slot_valid_r & ~pop) | push | hold_move;
+      hold_valid_r <= (hold_valid_r & ~pop) | both_push;
     end
   end
 
+  // Slot and hold registers
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (push[port]) begin
-        slot_r[port]          <= aw_push[port] ? i_aw[port] : i_ar[port];
-        slot_is_write_r[port] <= aw_push[port];
+      if (hold_move[port]) begin
+        slot_r[port]          <= hold_r[port];
+        slot_is_write_r[port] <= 1'b1;
+      end else if (push[port]) begin
+        slot_r[port]          <= ar_push[port] ? i_ar[port] : i_aw[port];
+        slot_is_write_r[port] <= !ar_push[port];
+      end
+      if (both_push[port]) begin
+        hold_r[port] <= i_aw[port];
       end
     end
   end
@@ -224,35 +239,13 @@ module sal_ingress
   // One address request per port (rule R7)
   // ==========================================================================
 
-  // A port takes a new AR or AW only once its last one has left the buffer,
-  // and AW also needs room for its W job so that it never waits for one
-  // later. The turn only decides between two valid channels, so a channel
-  // valid alone is taken at once. This makes READY follow the other channel's
-  // VALID in the same cycle, which costs a few gates after the input delay.
-  logic [NUM_PORTS-1:0] aw_turn_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_turn_r <= '0;
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (ar_push[port]) begin
-          aw_turn_r[port] <= 1'b1;
-        end else if (aw_push[port]) begin
-          aw_turn_r[port] <= 1'b0;
-        end
-      end
-    end
-  end
-
+  // A port takes a new AR or AW only once its slot and hold register are
+  // both empty, and AW also needs room for its W job so that it never waits
+  // for one later. READY comes from flops alone, because a slave READY may
+  // not follow VALID of the other channel in the same cycle (AXI A3.1.1).
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      logic port_free;
-      logic aw_can;
-      port_free = i_enable && !slot_valid_r[port];
-      aw_can = i_aw_valid[port] && w_job_room[port];
-      ar_open[port] = port_free && (!aw_can || !aw_turn_r[port]);
-      aw_open[port] = port_free && w_job_room[port] && (!i_ar_valid[port] || aw_turn_r[port]);
+      port_open[port] = active_r && i_enable && !slot_valid_r[port] && !hold_valid_r[port];
     end
   end
 
@@ -274,6 +267,7 @@ module sal_ingress
   logic             [NUM_PORTS-1:0] eligible;
   logic             [NUM_PORTS-1:0] waiting;
   logic             [NUM_PORTS-1:0] port_in_admit;
+  logic             [NUM_PORTS-1:0] port_in_barrier;
   logic             [NUM_PORTS-1:0] line_blocked;
 
   logic                             presented_writeback;
@@ -292,6 +286,8 @@ module sal_ingress
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_in_admit[port] = admit_valid_r && admit_r.port == PORT_WIDTH'(port);
+      port_in_barrier[port] = mbd_valid_r && mbd_r.port == PORT_WIDTH'(port) &&
+          mbd_r.opcode inside {OP_BARRIER_MEMORY, OP_BARRIER_SYNC};
     end
   end
 
@@ -349,11 +345,14 @@ module sal_ingress
     assign class_writeback[port] = kind == ERR_NONE && is_writeback_op(slot_r[port].opcode);
     assign class_ordinary[port] = !class_mbd[port] && !class_writeback[port];
 
-    // A request in the admission register still holds its port's only entry,
-    // so a barrier in that entry has every older request of its port in a
-    // tracker already and sal_mbd sees them in its snapshot.
+    // A request in the admission register still holds its port's slot, so a
+    // barrier in the slot has every older request of its port in a tracker
+    // already and sal_mbd sees them in its snapshot. A request behind a
+    // barrier waits until sal_mbd has taken that barrier, so that it cannot
+    // enter the snapshot.
     assign base_ok = slot_valid_r[port] && !line_full_mask_r[port] && !port_in_admit[port] &&
-        (!slot_is_write_r[port] || w_job_room[port]) && (class_mbd[port] || !line_blocked[port]);
+        (!slot_is_write_r[port] || w_job_room[port]) &&
+        (class_mbd[port] || (!line_blocked[port] && !port_in_barrier[port]));
 
     always_comb begin
       if (class_mbd[port]) begin
@@ -390,7 +389,7 @@ module sal_ingress
   ) u_age (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_allocate(push),
+      .i_allocate(push | hold_move),
       .i_request (candidate),
       .o_oldest  (winner),
       .o_older   (port_older)
@@ -584,7 +583,7 @@ module sal_ingress
   // edge that brings in a late writeback.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      o_port_idle[port] = !slot_valid_r[port] && !push[port] &&
+      o_port_idle[port] = !slot_valid_r[port] && !hold_valid_r[port] && !push[port] &&
           !w_head_valid[port] && !(i_w_valid[port] && o_w_ready[port]) &&
           w_job_count[port] == '0 && !port_in_admit[port] &&
           !(mbd_valid_r && mbd_r.port == PORT_WIDTH'(port));
@@ -640,11 +639,16 @@ module sal_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner))
   else $error("sal_ingress: more than one winner");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ar_push & aw_push) == '0)
-  else $error("sal_ingress: AR and AW taken together on one port");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & slot_valid_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (push & (slot_valid_r | hold_valid_r)) == '0)
   else $error("sal_ingress: address request taken while its port holds one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_valid_r & ~slot_valid_r) == '0)
+  else $error("sal_ingress: hold register full with an empty slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_valid_r |-> !port_in_barrier[admit_r.port])
+  else $error("sal_ingress: admission while a barrier of its port waits for sal_mbd");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     admit_valid_r |-> !line_blocked[admit_r.port])

@@ -536,7 +536,7 @@ module sal_cover_points
 
       // Admission rule R7
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (ar_valid[port] && aw_valid[port] && (ar_fire[port] ^ aw_fire[port])) begin
+        if (ar_fire[port] && aw_fire[port]) begin
           event_cover.sample(EVENT_R7_BOTH);
         end
         if (aw_valid[port] && !aw_ready[port] && w_pending[port] >= 4)

@@ -57,7 +57,7 @@ The RTL file list is `rtl/sal_home_node.f` and the testbench list is
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design at full and layout size, and the testbench |
-| `make elab` | Yosys reads the design and fails on a latch, loop, initial value, undriven or multiply driven net |
+| `make elab` | Yosys reads the design and fails on a latch, loop, initial value, undriven or multiply driven net, or on a path from a requester VALID to AR or AW READY |
 | `make test` | Builds the testbench with Verilator and runs every test in `dv/tests/testlist` |
 | `make coverage` | Builds the testbench with line, branch and cover-point coverage, runs every test of the list, merges the databases and fails below 90% of the RTL's lines or branches, on a missed cover point or on an exclusion of `dv/coverage/exclusions.tsv` that matches nothing |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of `rtl/`, builds the testbench and runs the row's test, and fails unless every row is killed, proved equivalent, waived or a listed known issue |
@@ -96,9 +96,9 @@ names the make target and the test that measured it.
 | Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 93% | 90% | `make test`, bandwidth_with_writebacks |
 | Read bandwidth, 120-cycle memory | 83% | reported | `make test`, bandwidth |
 | Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
-| Seven ports on eight lines, slowest request | 379 cycles | 2,000 cycles | `make test`, hammer |
+| Seven ports on eight lines, slowest request | 442 cycles | 2,000 cycles | `make test`, hammer |
 | I/O requests held by the per-line limit with clusters joining the line, slowest request | 872 cycles | 2,000 cycles | `make test`, hammer_held_io |
-| Seven ports on eight lines, slowest request, broadcast mode | 545 cycles | reported | `make test`, hammer_broadcast |
+| Seven ports on eight lines, slowest request, broadcast mode | 606 cycles | reported | `make test`, hammer_broadcast |
 | RTL lines and branches covered, 6 points excluded | 99.6% (518 of 520), 99.6% (773 of 776) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 2 waived, 3 survived (known issues) of 31 | every row | `make mutants` |
@@ -112,7 +112,10 @@ and the worst setup slack at both sizes. The layout size has 16 trackers and
 a 4,096-entry filter, and every unit must stay below 40,000 cells there so
 that the layout can run unit by unit. The full-size figures come from the
 design before the last memory port change (W beats that no longer wait for
-AWREADY), which adds under 400 cells per port at layout size.
+AWREADY), which adds under 400 cells per port at layout size. The ingress
+figures at both sizes come from the design before its hold register for the
+AW of a pair (rule R7). It was not synthesized and is estimated to add about
+1,500 cells, 476 flops with their load and slot multiplexers.
 
 | Unit | Layout size | Full size |
 |---|---|---|
@@ -139,10 +142,9 @@ Each line is a miss or a gap that is known and not yet closed.
 | Item | Reason |
 |---|---|
 | No layout | `make pnr` is not built. Every unit is below 40,000 cells at layout size, the line data buffer closest at 37,976. |
-| Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. |
+| Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. The second of an AR and an AW taken in one cycle counts as handshaken only when it leaves the hold register (rule R7), so its wait there is outside the bound too (design review DR25). |
 | held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
 | DVM Complete behind a held request | A cluster whose AR waits at the ingress behind a request held by rule R6 cannot send the DVM Complete that another cluster's Sync waits for (design review DR21). dvm_complete_behind_held measured a 322-cycle wait before the handshake, within the bound, but no bound for a Sync is specified. |
-| Ingress READY follows VALID of the other channel | ARREADY and AWREADY of a port depend in the same cycle on AWVALID and ARVALID, an input-to-output path that AXI4 forbids (design review DR25). A second address register that removed the path made a barrier whose halves arrived in one cycle wait forever (barrier_b_backpressure), so it was withdrawn. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 26-cycle bound to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
