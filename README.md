@@ -99,7 +99,7 @@ names the make target and the test that measured it.
 | Seven ports on eight lines, slowest request | 442 cycles | 2,000 cycles | `make test`, hammer |
 | I/O requests held by the per-line limit with clusters joining the line, slowest request | 872 cycles | 2,000 cycles | `make test`, hammer_held_io |
 | Seven ports on eight lines, slowest request, broadcast mode | 606 cycles | reported | `make test`, hammer_broadcast |
-| RTL lines and branches covered, 6 points excluded | 99.6% (518 of 520), 99.6% (773 of 776) | 90% | `make coverage` |
+| RTL lines and branches covered, 6 points excluded | 99.6% (516 of 518), 99.6% (767 of 770) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 2 waived, 3 survived (known issues) of 31 | every row | `make mutants` |
 | Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 455 s | every property | `make formal` |
@@ -153,5 +153,5 @@ Each line is a miss or a gap that is known and not yet closed.
 | Mutant M12 survives | The line data buffer signals ready to sal_mbd when the offered stream names no port. sal_mbd only names one of the seven ports, so the row is equivalent from reset, but eqy proves from any state and cannot show it, and no waiver is left. |
 | Mutant M30 survives | It changes the reset value of the memory port's W beat counter, which is written by a burst's first beat before it is read. The row is equivalent from reset, but like M02 it cannot be proved by eqy, and no waiver is left. |
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. |
-| Coverage points not reached | Five of 1,298 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and two branches of a second victim waiting for placement in one bank. `doc/verification.rst` names the feature of each. |
+| Coverage points not reached | Five of 1,288 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and two branches of a second victim waiting for placement in one bank. `doc/verification.rst` names the feature of each. |
 | CI run time | CI runs the test list twice (`make test` and `make coverage`), builds a testbench for each of the 31 mutant rows and runs the proofs, about 45 minutes in all on eight cores. On two cores it is expected to take well over twice as long. |
