@@ -102,7 +102,7 @@ names the make target and the test that measured it.
 | RTL lines and branches covered, 6 points excluded | 99.6% (516 of 518), 99.6% (767 of 770) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 2 waived, 3 survived (known issues) of 31 | every row | `make mutants` |
-| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 455 s | every property | `make formal` |
+| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 535 s (under load) | every property | `make formal` |
 | Message model, states and run time | 6,611,500, 198 s (under load) | 300 s | `make model` |
 | Pipeline model, states and run time | 2,021,877, 100 s (under load) | 300 s | `make model` |
 
