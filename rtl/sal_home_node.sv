@@ -270,6 +270,7 @@ module sal_home_node
   logic              [NUM_PORTS-1:0]          mbd_b_ready;
   sal_write_response_t [NUM_PORTS-1:0]        mbd_b;
   logic              [NUM_PORTS-1:0][NUM_TRACKERS-1:0] port_pending;
+  logic              [NUM_TRACKERS-1:0]       posted_owed;
 
   // ==========================================================================
   // Request ingress
@@ -387,6 +388,7 @@ module sal_home_node
     .i_rack                (i_cluster_rack & {NUM_CLUSTERS{filter_clear_done}}),
     .i_wack                (i_cluster_wack & {NUM_CLUSTERS{filter_clear_done}}),
     .o_port_pending        (port_pending),
+    .o_posted_owed         (posted_owed),
     .o_cluster_busy        (tracker_cluster_busy),
     .o_error_valid         (error_valid[ERR_SRC_TRACKER]),
     .o_error               (error[ERR_SRC_TRACKER])
@@ -577,7 +579,10 @@ module sal_home_node
     .o_request_ready    (mbd_request_ready),
     .i_request          (mbd_request),
     .i_port_pending     (port_pending),
+    .i_posted_owed      (posted_owed),
     .i_posted_pending   (posted_pending),
+    .i_read_done_valid  (read_done_valid),
+    .i_read_done        (read_done),
     .o_dvm_job_valid    (dvm_job_valid),
     .i_dvm_job_ready    (dvm_job_ready),
     .o_dvm_job          (dvm_job),

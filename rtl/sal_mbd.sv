@@ -20,8 +20,11 @@ module sal_mbd
     input  sal_mbd_request_t i_request,
 
     // Outstanding work behind barriers
-    input logic [NUM_PORTS-1:0][ NUM_TRACKERS-1:0] i_port_pending,
-    input logic [          1:0][MEM_WRITE_IDS-1:0] i_posted_pending,
+    input logic           [   NUM_PORTS-1:0][ NUM_TRACKERS-1:0] i_port_pending,
+    input logic           [NUM_TRACKERS-1:0]                    i_posted_owed,
+    input logic           [             1:0][MEM_WRITE_IDS-1:0] i_posted_pending,
+    input logic           [   NUM_PORTS-1:0]                    i_read_done_valid,
+    input sal_read_done_t [   NUM_PORTS-1:0]                    i_read_done,
 
     // DVM snoops through the snoop engine
     output logic                             o_dvm_job_valid,
@@ -56,12 +59,30 @@ module sal_mbd
   localparam int STREAM_ERROR = NUM_PORTS + DVM_RESPONSES;
   localparam int STREAM_SOURCES = STREAM_ERROR + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     BARRIER_IDLE,
     BARRIER_TRACKERS,
+    BARRIER_OWED,
     BARRIER_POSTED,
     BARRIER_RESPOND
   } barrier_state_e;
+
+  // R beat sources, carried in the tracker field of a dataless stream
+  typedef enum logic [TRACKER_WIDTH-1:0] {
+    SOURCE_BARRIER,
+    SOURCE_MESSAGE,
+    SOURCE_SYNC,
+    SOURCE_COMPLETE,
+    SOURCE_ERROR
+  } stream_source_e;
+
+  // R beats owed by kind, each until its handshake at the port
+  typedef struct packed {
+    logic message;
+    logic sync;
+    logic complete;
+    logic error;
+  } owed_t;
 
   // ==========================================================================
   // Request register
@@ -97,6 +118,9 @@ module sal_mbd
   logic           [ NUM_CLUSTERS-1:0] complete_owed;
   logic           [ NUM_CLUSTERS-1:0] complete_response_busy;
   logic                               error_response_valid_r;
+  owed_t          [    NUM_PORTS-1:0] owed_r;
+  owed_t                              owed_here;
+  logic                               error_free;
 
   logic                               request_barrier;
   logic                               request_message;
@@ -118,9 +142,13 @@ module sal_mbd
   assign request_complete = request_r.opcode == OP_DVM_COMPLETE;
   assign request_slot     = SLOT_WIDTH'({request_r.port, request_r.is_write});
   assign request_cluster  = CLUSTER_WIDTH'(request_r.port);
+  assign owed_here        = owed_r[request_r.port];
+  assign error_free       = !error_response_valid_r && !owed_here.error;
 
   // A second barrier or Sync becomes an error response, which needs the error
-  // register. A message or Complete waits for its own record instead.
+  // register. A message or Complete waits for its own record instead. A Sync
+  // counts until its R handshake, and a message or Complete record is not
+  // reused before that handshake, so one R beat of each kind is owed at most.
   always_comb begin
     slot_busy = 1'b0;
     absorb    = 1'b0;
@@ -128,17 +156,17 @@ module sal_mbd
     if (request_barrier) begin
       slot_busy = barrier_state_r[request_slot] != BARRIER_IDLE;
     end else if (request_message) begin
-      slot_busy = message_busy[request_cluster];
+      slot_busy = message_busy[request_cluster] || owed_here.message;
     end else if (request_sync) begin
-      slot_busy = sync_busy[request_cluster];
+      slot_busy = sync_busy[request_cluster] || owed_here.sync;
     end else if (request_complete) begin
-      slot_busy = complete_response_busy[request_cluster];
+      slot_busy = complete_response_busy[request_cluster] || owed_here.complete;
     end
 
     if (request_valid_r) begin
       if (request_barrier || request_sync) begin
-        absorb = !slot_busy || !error_response_valid_r;
-        reject = slot_busy && !error_response_valid_r;
+        absorb = !slot_busy || error_free;
+        reject = slot_busy && error_free;
       end else if (request_message || request_complete) begin
         absorb = !slot_busy;
       end else begin
@@ -215,6 +243,58 @@ module sal_mbd
   end
 
   // ==========================================================================
+  // R beats owed
+  // ==========================================================================
+
+  logic           [NUM_PORTS-1:0] done_valid_r;
+  stream_source_e [NUM_PORTS-1:0] done_source_r;
+  owed_t          [NUM_PORTS-1:0] owed_set;
+  owed_t          [NUM_PORTS-1:0] owed_clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        done_valid_r[port] <= i_read_done_valid[port] && !i_read_done[port].from_tracker;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_read_done_valid[port]) begin
+        done_source_r[port] <= stream_source_e'(i_read_done[port].tracker);
+      end
+    end
+  end
+
+  always_comb begin
+    owed_set   = '0;
+    owed_clear = '0;
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      owed_set[cluster].message  = message_allocate[cluster];
+      owed_set[cluster].sync     = sync_allocate[cluster];
+      owed_set[cluster].complete = complete_arrive[cluster];
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      owed_set[port].error = reject && !request_r.is_write && request_r.port == PORT_WIDTH'(port);
+      owed_clear[port].message = done_valid_r[port] && done_source_r[port] == SOURCE_MESSAGE;
+      owed_clear[port].sync = done_valid_r[port] && done_source_r[port] == SOURCE_SYNC;
+      owed_clear[port].complete = done_valid_r[port] && done_source_r[port] == SOURCE_COMPLETE;
+      owed_clear[port].error = done_valid_r[port] && done_source_r[port] == SOURCE_ERROR;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= (owed_r & ~owed_clear) | owed_set;
+    end
+  end
+
+  // ==========================================================================
   // Barrier table
   // ==========================================================================
 
@@ -229,18 +309,23 @@ module sal_mbd
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_barrier
     localparam int PORT = slot / 2;
 
-    logic                    sync_r;
-    logic [NUM_TRACKERS-1:0] trackers_r;
-    logic [POSTED_WIDTH-1:0] posted_r;
+    logic                     sync_r;
+    logic  [NUM_TRACKERS-1:0] trackers_r;
+    logic  [POSTED_WIDTH-1:0] posted_r;
+    owed_t                    owed_wait_r;
 
-    // Both masks start full and are narrowed every cycle, so the first cycle
-    // in each state takes the snapshot. A tracker or write ID that goes idle
-    // once has answered and stays cleared even if it is reused.
+    // The masks start full and are narrowed every cycle, so the first cycle
+    // in each state takes the snapshot. A tracker, write ID or R beat that
+    // goes idle once has answered and stays cleared even if it is reused.
+    // A synchronization barrier then reuses the tracker mask for the posted
+    // writes still owed by trackers, and snapshots the write IDs only after
+    // those have all been given one.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         barrier_state_r[slot] <= BARRIER_IDLE;
         trackers_r            <= '0;
         posted_r              <= '0;
+        owed_wait_r           <= '0;
       end else begin
         unique case (barrier_state_r[slot])
           BARRIER_IDLE: begin
@@ -248,12 +333,21 @@ module sal_mbd
               barrier_state_r[slot] <= BARRIER_TRACKERS;
               trackers_r            <= '1;
               posted_r              <= '1;
+              owed_wait_r           <= '1;
             end
           end
           BARRIER_TRACKERS: begin
-            trackers_r <= trackers_r & i_port_pending[PORT];
+            trackers_r  <= trackers_r & i_port_pending[PORT];
+            owed_wait_r <= owed_wait_r & owed_r[PORT];
+            if (trackers_r == '0 && owed_wait_r == '0) begin
+              barrier_state_r[slot] <= sync_r ? BARRIER_OWED : BARRIER_RESPOND;
+              trackers_r            <= '1;
+            end
+          end
+          BARRIER_OWED: begin
+            trackers_r <= trackers_r & i_posted_owed;
             if (trackers_r == '0) begin
-              barrier_state_r[slot] <= sync_r ? BARRIER_POSTED : BARRIER_RESPOND;
+              barrier_state_r[slot] <= BARRIER_POSTED;
             end
           end
           BARRIER_POSTED: begin
@@ -333,6 +427,7 @@ module sal_mbd
   logic             [        STREAM_SOURCES-1:0][  PORT_WIDTH-1:0] stream_port;
   logic             [        STREAM_SOURCES-1:0][REQ_ID_WIDTH-1:0] stream_id;
   logic             [        STREAM_SOURCES-1:0]                   stream_error;
+  stream_source_e   [        STREAM_SOURCES-1:0]                   stream_source;
   logic                                                            stream_take;
   logic                                                            stream_valid_r;
   sal_read_stream_t                                                stream_r;
@@ -344,17 +439,26 @@ module sal_mbd
       stream_port[port]    = PORT_WIDTH'(port);
       stream_id[port]      = barrier_id_r[2*port];
       stream_error[port]   = 1'b0;
+      stream_source[port]  = SOURCE_BARRIER;
     end
     for (int index = 0; index < DVM_RESPONSES; index++) begin
       stream_request[STREAM_DVM+index] = dvm_response_valid[index];
       stream_port[STREAM_DVM+index]    = PORT_WIDTH'(index % NUM_CLUSTERS);
       stream_id[STREAM_DVM+index]      = dvm_response_id[index];
       stream_error[STREAM_DVM+index]   = dvm_response_error[index];
+      if (index < NUM_CLUSTERS) begin
+        stream_source[STREAM_DVM+index] = SOURCE_MESSAGE;
+      end else if (index < 2 * NUM_CLUSTERS) begin
+        stream_source[STREAM_DVM+index] = SOURCE_SYNC;
+      end else begin
+        stream_source[STREAM_DVM+index] = SOURCE_COMPLETE;
+      end
     end
     stream_request[STREAM_ERROR] = error_response_valid_r && !error_response_write_r;
     stream_port[STREAM_ERROR]    = error_response_port_r;
     stream_id[STREAM_ERROR]      = error_response_id_r;
     stream_error[STREAM_ERROR]   = 1'b1;
+    stream_source[STREAM_ERROR]  = SOURCE_ERROR;
   end
 
   assign stream_take = stream_grant_valid && (!stream_valid_r || i_stream_ready);
@@ -371,10 +475,12 @@ module sal_mbd
       .o_grant_valid(stream_grant_valid)
   );
 
-  // Dataless responses, never gated by a tracker. A refused read gets all of
-  // its ARLEN + 1 beats.
+  // Dataless responses, never gated by a tracker. The tracker field names the
+  // source instead, so that the R handshake comes back to the right owed beat.
+  // A refused read gets all of its ARLEN + 1 beats.
   always_comb begin
     stream_nxt          = '0;
+    stream_nxt.tracker  = stream_source[stream_grant_index];
     stream_nxt.port     = stream_port[stream_grant_index];
     stream_nxt.id       = stream_id[stream_grant_index];
     stream_nxt.dataless = 1'b1;
@@ -490,6 +596,12 @@ module sal_mbd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     barrier_allocate != '0 |-> barrier_state_r[request_slot] == BARRIER_IDLE)
   else $error("sal_mbd: barrier allocated over an outstanding one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_set & owed_r) == '0)
+  else $error("sal_mbd: R beat owed twice on one port");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_clear & ~owed_r) == '0)
+  else $error("sal_mbd: R handshake of a beat that was not owed");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(b_error_take))
   else $error("sal_mbd: error B on more than one port");

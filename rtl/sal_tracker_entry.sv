@@ -865,6 +865,8 @@ module sal_tracker_entry
     o_view.response_done   = response_done_r;
     o_view.claim           = claim_r;
     o_view.writeback       = valid_r && !victim_r && !failed_r && is_writeback_op(opcode);
+    o_view.posted_owed     = valid_r && write_kind_r == WRITE_POSTED &&
+                             (write_need_r || (write_launched_r && !write_posted_r));
   end
 
   assign o_info = info_r;

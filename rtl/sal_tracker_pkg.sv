@@ -38,6 +38,7 @@ package sal_tracker_pkg;
     logic response_done;
     logic claim;
     logic writeback;
+    logic posted_owed;
   } sal_tracker_view_t;
 
   // B response with its source, for the WACK order

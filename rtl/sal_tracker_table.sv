@@ -87,6 +87,7 @@ module sal_tracker_table
 
     // Status
     output logic       [   NUM_PORTS-1:0][NUM_TRACKERS-1:0] o_port_pending,
+    output logic       [NUM_TRACKERS-1:0]                   o_posted_owed,
     output logic       [NUM_CLUSTERS-1:0]                   o_cluster_busy,
     output logic                                            o_error_valid,
     output sal_error_t                                      o_error
@@ -910,6 +911,9 @@ module sal_tracker_table
 
   always_comb begin
     o_cluster_busy = '0;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      o_posted_owed[entry] = view[entry].posted_owed;
+    end
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
         o_port_pending[port][entry] = view[entry].valid && !view[entry].victim &&
