@@ -68,7 +68,7 @@ module sal_mbd
   } barrier_state_e;
 
   // R beat sources, carried in the tracker field of a dataless stream
-  typedef enum logic [TRACKER_WIDTH-1:0] {
+  typedef enum logic [2:0] {
     SOURCE_BARRIER,
     SOURCE_MESSAGE,
     SOURCE_SYNC,
@@ -246,32 +246,37 @@ module sal_mbd
   // R beats owed
   // ==========================================================================
 
-  logic           [NUM_PORTS-1:0] done_valid_r;
-  stream_source_e [NUM_PORTS-1:0] done_source_r;
-  owed_t          [NUM_PORTS-1:0] owed_set;
-  owed_t          [NUM_PORTS-1:0] owed_clear;
+  owed_t [NUM_PORTS-1:0] owed_set;
+  owed_t [NUM_PORTS-1:0] handshake_r;
+
+  function automatic logic source_done(input logic valid, input sal_read_done_t done,
+                                       input stream_source_e source);
+    return valid && !done.from_tracker && done.tracker == TRACKER_WIDTH'(source);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_valid_r <= '0;
+      handshake_r <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        done_valid_r[port] <= i_read_done_valid[port] && !i_read_done[port].from_tracker;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (i_read_done_valid[port]) begin
-        done_source_r[port] <= stream_source_e'(i_read_done[port].tracker);
+        handshake_r[port].message <= source_done(
+            i_read_done_valid[port], i_read_done[port], SOURCE_MESSAGE
+        );
+        handshake_r[port].sync <= source_done(
+            i_read_done_valid[port], i_read_done[port], SOURCE_SYNC
+        );
+        handshake_r[port].complete <= source_done(
+            i_read_done_valid[port], i_read_done[port], SOURCE_COMPLETE
+        );
+        handshake_r[port].error <= source_done(
+            i_read_done_valid[port], i_read_done[port], SOURCE_ERROR
+        );
       end
     end
   end
 
   always_comb begin
-    owed_set   = '0;
-    owed_clear = '0;
+    owed_set = '0;
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
       owed_set[cluster].message  = message_allocate[cluster];
       owed_set[cluster].sync     = sync_allocate[cluster];
@@ -279,10 +284,6 @@ module sal_mbd
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       owed_set[port].error = reject && !request_r.is_write && request_r.port == PORT_WIDTH'(port);
-      owed_clear[port].message = done_valid_r[port] && done_source_r[port] == SOURCE_MESSAGE;
-      owed_clear[port].sync = done_valid_r[port] && done_source_r[port] == SOURCE_SYNC;
-      owed_clear[port].complete = done_valid_r[port] && done_source_r[port] == SOURCE_COMPLETE;
-      owed_clear[port].error = done_valid_r[port] && done_source_r[port] == SOURCE_ERROR;
     end
   end
 
@@ -290,7 +291,7 @@ module sal_mbd
     if (!i_rst_n) begin
       owed_r <= '0;
     end else begin
-      owed_r <= (owed_r & ~owed_clear) | owed_set;
+      owed_r <= (owed_r & ~handshake_r) | owed_set;
     end
   end
 
@@ -427,7 +428,7 @@ module sal_mbd
   logic             [        STREAM_SOURCES-1:0][  PORT_WIDTH-1:0] stream_port;
   logic             [        STREAM_SOURCES-1:0][REQ_ID_WIDTH-1:0] stream_id;
   logic             [        STREAM_SOURCES-1:0]                   stream_error;
-  stream_source_e   [        STREAM_SOURCES-1:0]                   stream_source;
+  stream_source_e                                                  stream_source;
   logic                                                            stream_take;
   logic                                                            stream_valid_r;
   sal_read_stream_t                                                stream_r;
@@ -439,26 +440,31 @@ module sal_mbd
       stream_port[port]    = PORT_WIDTH'(port);
       stream_id[port]      = barrier_id_r[2*port];
       stream_error[port]   = 1'b0;
-      stream_source[port]  = SOURCE_BARRIER;
     end
     for (int index = 0; index < DVM_RESPONSES; index++) begin
       stream_request[STREAM_DVM+index] = dvm_response_valid[index];
       stream_port[STREAM_DVM+index]    = PORT_WIDTH'(index % NUM_CLUSTERS);
       stream_id[STREAM_DVM+index]      = dvm_response_id[index];
       stream_error[STREAM_DVM+index]   = dvm_response_error[index];
-      if (index < NUM_CLUSTERS) begin
-        stream_source[STREAM_DVM+index] = SOURCE_MESSAGE;
-      end else if (index < 2 * NUM_CLUSTERS) begin
-        stream_source[STREAM_DVM+index] = SOURCE_SYNC;
-      end else begin
-        stream_source[STREAM_DVM+index] = SOURCE_COMPLETE;
-      end
     end
     stream_request[STREAM_ERROR] = error_response_valid_r && !error_response_write_r;
     stream_port[STREAM_ERROR]    = error_response_port_r;
     stream_id[STREAM_ERROR]      = error_response_id_r;
     stream_error[STREAM_ERROR]   = 1'b1;
-    stream_source[STREAM_ERROR]  = SOURCE_ERROR;
+  end
+
+  // Source of the granted response, in the DVM record order of sal_mbd_dvm
+  always_comb begin
+    stream_source = SOURCE_BARRIER;
+    if (stream_grant[STREAM_ERROR]) begin
+      stream_source = SOURCE_ERROR;
+    end else if (stream_grant[STREAM_DVM+2*NUM_CLUSTERS+:NUM_CLUSTERS] != '0) begin
+      stream_source = SOURCE_COMPLETE;
+    end else if (stream_grant[STREAM_DVM+NUM_CLUSTERS+:NUM_CLUSTERS] != '0) begin
+      stream_source = SOURCE_SYNC;
+    end else if (stream_grant[STREAM_DVM+:NUM_CLUSTERS] != '0) begin
+      stream_source = SOURCE_MESSAGE;
+    end
   end
 
   assign stream_take = stream_grant_valid && (!stream_valid_r || i_stream_ready);
@@ -480,7 +486,7 @@ module sal_mbd
   // A refused read gets all of its ARLEN + 1 beats.
   always_comb begin
     stream_nxt          = '0;
-    stream_nxt.tracker  = stream_source[stream_grant_index];
+    stream_nxt.tracker  = TRACKER_WIDTH'(stream_source);
     stream_nxt.port     = stream_port[stream_grant_index];
     stream_nxt.id       = stream_id[stream_grant_index];
     stream_nxt.dataless = 1'b1;
@@ -600,7 +606,7 @@ module sal_mbd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_set & owed_r) == '0)
   else $error("sal_mbd: R beat owed twice on one port");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_clear & ~owed_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (handshake_r & ~owed_r) == '0)
   else $error("sal_mbd: R handshake of a beat that was not owed");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(b_error_take))
