@@ -428,8 +428,8 @@ job queue pointers at their wrap. The faults found are in the error counts,
 in the admission of DVM jobs and in sal_mbd.
 
 Table 5 lists the faults found. Every test named in it for a fault that is
-not fixed is in the test list as a known issue. The last row is a case that did not fail and is
-kept as a test.
+not fixed is in the test list as a known issue. The last row is a case that
+did not fail and is kept as a test.
 
 .. list-table:: Table 5. Faults found in the review of the tracker table, snoop engine, filter and barrier unit
    :header-rows: 1
