@@ -409,7 +409,7 @@ sal_snoop_filter, sal_snoop_filter_bank, sal_snoop_engine, sal_mbd,
 sal_mbd_dvm and the error log and drain logic of sal_regs was read in full
 and checked against the Salado-HN Interface Specification (sections 2.8, 4,
 5, 6.1, 7, 8 and 10.3). Cases were worked cycle by cycle by hand, and each
-fault below is shown by a top-level test that fails on the present design.
+fault below is shown by a top-level test that failed on the reviewed design.
 
 No fault was found in the line queues, victim placement or tracker reserves.
 The cases worked were an admission in the cycle its line's tail releases, an
@@ -438,9 +438,9 @@ job queue pointers at their wrap. The faults found are in the error counts
 of sal_tracker_ack and sal_snoop_engine, in sal_mbd and sal_mbd_dvm, and in
 the posted-write status that sal_mbd reads.
 
-Table 5 lists the faults found. Every test named in it for a fault is in the
-test list as a known issue. The last row is a case that did not fail and is
-kept as a test.
+Table 5 lists the faults found. Every test named in it for a fault that is
+not fixed is in the test list as a known issue. The last row is a case that
+did not fail and is kept as a test.
 
 .. list-table:: Table 5. Faults found in the review of the tracker table, snoop engine, filter and barrier unit
    :header-rows: 1
@@ -479,10 +479,13 @@ kept as a test.
        only for the port's trackers, and DVM requests use none. Both halves
        were answered about 300 cycles before the DVM message.
      - Medium
-     - None yet. Either sal_mbd also waits for the DVM message, Sync and
-       DVM Complete of the port outstanding when the barrier arrives, or
-       the specification states that barriers do not order DVM requests.
-     - review3_barrier_after_dvm (make test, known issue).
+     - sal_mbd keeps a flag per port for each kind of R beat it owes (DVM
+       message, Sync, DVM Complete and error response), cleared at the R
+       handshake, and each barrier half also waits for the flags that were
+       set when it arrived. A message or Complete record is not reused
+       before the R handshake of its beat.
+     - review3_barrier_after_dvm (make test) passes. The halves are answered
+       at edges 1,361 and 1,360, after the DVM message at 1,354.
    * - DR29
      - C0 holds RREADY low while its DVM Sync is completed, and answers the
        DVM Complete snoop. It then sends a second Sync before the R handshake
@@ -491,10 +494,10 @@ kept as a test.
        Sync only until its R stream is handed to the line buffer, so it
        accepts and forwards the second Sync.
      - Low
-     - None yet. The Sync record must wait for the R handshake of the Sync
-       at the port, or the specification must end the count when the R is
-       queued.
-     - review3_sync_before_r (make test, known issue).
+     - A Sync counts against its cluster until both the CR of its DVM
+       Complete snoop and the R handshake of its beat, so the second Sync
+       is refused.
+     - review3_sync_before_r (make test) passes.
    * - DR30
      - C1 and then C0 read a line with ReadClean from a dirty holder, so two
        posted writes of the line are owed, and memory answers B after 1,500
@@ -506,10 +509,14 @@ kept as a test.
        2,709) and before the second B (edge 4,211). A posted write still in its tracker is missed
        the same way.
      - High
-     - None yet. The posted-write status given to sal_mbd must include the
-       posted writes waiting in the memory port queues and those owed by
-       trackers whose requests have responded.
-     - review3_sync_barrier_queued_write (make test, known issue).
+     - The tracker table gives sal_mbd the trackers that owe a posted write
+       whose AW and W have not yet been sent to memory, which covers both
+       cases. A synchronization barrier first waits for those writes to be
+       sent and only then takes its snapshot of the posted write IDs. It can
+       therefore also wait for posted writes owed after its own requests
+       had responded.
+     - review3_sync_barrier_queued_write (make test) passes. The halves are
+       answered at edges 4,217 and 4,216, after the second B at 4,211.
    * - (none)
      - C1 holds 64 lines and answers snoops after 200 cycles, and the I/O
        ports keep ReadOnce requests to those lines outstanding. A DVM message
