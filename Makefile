@@ -27,7 +27,7 @@ FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: lint elab test coverage formal mutants model synth clean run-tests run-coverage-tests
+.PHONY: lint elab test coverage formal mutants model synth pnr clean run-tests run-coverage-tests
 
 # ============================================================================
 # Lint
@@ -227,6 +227,33 @@ synth:
 	  WORK_HOME=$(SYN_DIR) SAL_ROOT=$(CURDIR) SAL_RTL_LIST=$(RTL_LIST) SIZE=$(SIZE) \
 	  NUM_CORES=$(NUM_CORES) synth synth-report
 	syn/report.sh $(SYN_DIR) $(TOP)
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# Each unit runs the whole flow in its own folder at layout size. A unit whose
+# flow stops is still reported, so its missing reports fail the target, and
+# the next unit starts.
+PNR_DIR      := $(abspath $(BUILD))/pnr
+LAYOUT_UNITS := $(shell sed -n 's/^LAYOUT_UNITS *= *//p' syn/config.mk)
+UNIT         ?= $(LAYOUT_UNITS)
+
+pnr:
+	@$(call require,yosys)
+	@$(call require,openroad)
+	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@rc=0; \
+	  for unit in $(UNIT); do \
+	    work=$(PNR_DIR)/$$unit; mkdir -p $$work; \
+	    echo "pnr: $$unit, log $$work/flow.log"; \
+	    $(MAKE) -C $$work -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	      WORK_HOME=$$work SAL_ROOT=$(CURDIR) SAL_RTL_LIST=$(RTL_LIST) SIZE=layout UNIT=$$unit \
+	      NUM_CORES=$(NUM_CORES) finish > $$work/flow.log 2>&1 \
+	      || echo "error: the flow stopped for $$unit" >&2; \
+	    syn/pnr_report.sh $$work $$unit || rc=1; \
+	  done; \
+	  exit $$rc
 
 clean:
 	rm -rf $(BUILD)
