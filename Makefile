@@ -234,14 +234,17 @@ synth:
 
 # Each unit runs the whole flow in its own folder at layout size. A unit whose
 # flow stops is still reported, so its missing reports fail the target, and
-# the next unit starts.
+# the next unit starts. A unit with a testbench in dv/gate then simulates its
+# routed netlist in Icarus, starting from X.
 PNR_DIR      := $(abspath $(BUILD))/pnr
+GATE_MODELS  := $${FLOW_HOME}/platforms/asap7/verilog/stdcell
 LAYOUT_UNITS := $(shell sed -n 's/^LAYOUT_UNITS *= *//p' syn/config.mk)
 UNIT         ?= $(LAYOUT_UNITS)
 
 pnr:
 	@$(call require,yosys)
 	@$(call require,openroad)
+	@$(call require,iverilog)
 	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	@rc=0; \
 	  for unit in $(UNIT); do \
@@ -252,6 +255,15 @@ pnr:
 	      NUM_CORES=$(NUM_CORES) finish > $$work/flow.log 2>&1 \
 	      || echo "error: the flow stopped for $$unit" >&2; \
 	    syn/pnr_report.sh $$work $$unit || rc=1; \
+	    test -f dv/gate/$${unit}_gate_tb.sv || continue; \
+	    iverilog -g2012 -o $$work/gate.vvp -s $${unit}_gate_tb dv/gate/$${unit}_gate_tb.sv \
+	      $$work/results/asap7/$$unit/base/6_final.v $(GATE_MODELS)/*RVT*.v $(GATE_MODELS)/empty.v \
+	      > $$work/gate.log 2>&1 && vvp -n $$work/gate.vvp >> $$work/gate.log 2>&1; \
+	    if [ "$$(tail -n 2 $$work/gate.log | head -n 1)" = "TEST PASSED" ]; then \
+	      echo "gate: $$unit passes"; \
+	    else \
+	      echo "error: gate-level simulation of $$unit fails, log $$work/gate.log" >&2; rc=1; \
+	    fi; \
 	  done; \
 	  exit $$rc
 
