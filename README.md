@@ -64,6 +64,7 @@ The RTL file list is `rtl/sal_home_node.f` and the testbench list is
 | `make formal` | Runs every task of `formal/sal_home_node.sby`, each in its own sby call with its own timeout, and fails on a task that fails, times out or is undecided |
 | `make model` | Runs the two Murphi models in `model/` (outside CI) |
 | `make synth SIZE=full` or `SIZE=layout` | OpenROAD flow synthesis on ASAP7 at 425 MHz |
+| `make pnr` or `UNIT=<module>` | Layout of each unit at layout size with the OpenROAD flow, checked for routing, DRC and slack at both corners, and the gate-level simulation of the units that have one (outside CI) |
 
 The mutant table holds deliberate test bugs, one line each, drawn by
 `dv/mutants/draw.sh` with a fixed random source. A unit gets its share of the
@@ -132,13 +133,45 @@ At full size the worst path runs from the snoop engine into the read strobe
 register of a line buffer bank, and the shortest clock period is 2,013 ps
 against 2,353 ps.
 
+### Layout
+
+The whole block has about 154,000 cells at layout size, far above the 40,000
+cells at which a layout is split, so `make pnr` lays the design out unit by
+unit. Every unit is built with the stock OpenROAD flow on ASAP7 from
+`syn/config.mk` and `syn/constraint.sdc`, with the parameters that the top
+level passes it at layout size and the same SRAM macros. Its ports carry the
+port delays of the SDC, 470 ps maximum on inputs and outputs and 120 ps and
+20 ps minimum. Only the first memory port is laid out, because the second
+differs from it in `PORT_INDEX` alone. A unit passes when every net is routed,
+detailed routing leaves no DRC violation and the worst setup and hold slack is
+not negative at the WC and at the BC corner. `make pnr UNIT=<module>` runs one
+unit, and `make pnr` runs them all in turn.
+
+The reset paths are cut in the SDC until placement has buffered the reset net,
+and are timed from CTS on. A unit with a testbench in `dv/gate` also has its
+routed netlist simulated in Icarus with the platform's cell models, starting
+from X. The register file must have every output known from the first cycle
+after reset and must pass a register read and write test. sal_mbd must have
+every control output known and idle after reset.
+
+The table below gives the result of each unit after the final report. Cells
+count every placed instance but fill and tap cells, area is their total in
+µm² and utilization is that area over the core area. Slack is in ps. Run
+time is the sum of the flow's stages on three cores of a shared machine.
+
+| Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Run time | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| sal_regs | 1,597 | 183 | 47.9% | +1,211.0 | +16.9 | +1,581.1 | +48.3 | 0 | 6 min | `make pnr UNIT=sal_regs` |
+| sal_mbd | 7,885 | 1,235 | 41.8% | +1,121.6 | +18.1 | +1,516.5 | +47.5 | 0 | 37 min | `make pnr UNIT=sal_mbd` |
+
 ## Known issues
 
 Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| No layout | `make pnr` is not built. Every unit is below 40,000 cells at layout size, the line data buffer closest at 37,976. |
+| Layout incomplete | Only sal_regs and sal_mbd have passed `make pnr`. The layouts of sal_mem_port, sal_snoop_filter, sal_snoop_engine, sal_ingress, sal_tracker_table and sal_data_buffer have not finished, so the block has not yet passed. |
+| No gate-level test of the whole block | The synthesized netlist of the top level has not been simulated. The testbench is built for Verilator and has not been run in Icarus, so only the routed netlists of sal_regs and sal_mbd are simulated from X through reset. |
 | Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. |
 | held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
 | DVM Complete behind a held request | A cluster whose AR waits at the ingress behind a request held by rule R6 cannot send the DVM Complete that another cluster's Sync waits for (design review DR21). dvm_complete_behind_held measured a 322-cycle wait before the handshake, within the bound, but no bound for a Sync is specified. |
