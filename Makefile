@@ -233,8 +233,7 @@ synth:
 # ============================================================================
 
 # Each unit runs the whole flow in its own folder at layout size. A unit whose
-# flow stops is still reported, so its missing reports fail the target, and
-# the next unit starts. A unit with a testbench in dv/gate then simulates its
+# flow stops fails the target but is still reported, and the next unit starts. A unit with a testbench in dv/gate then simulates its
 # routed netlist in Icarus, starting from X.
 PNR_DIR      := $(abspath $(BUILD))/pnr
 GATE_MODELS  := $${FLOW_HOME}/platforms/asap7/verilog/stdcell
@@ -253,7 +252,7 @@ pnr:
 	    $(MAKE) -C $$work -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	      WORK_HOME=$$work SAL_ROOT=$(CURDIR) SAL_RTL_LIST=$(RTL_LIST) SIZE=layout UNIT=$$unit \
 	      NUM_CORES=$(NUM_CORES) finish > $$work/flow.log 2>&1 \
-	      || echo "error: the flow stopped for $$unit" >&2; \
+	      || { echo "error: the flow stopped for $$unit" >&2; rc=1; }; \
 	    syn/pnr_report.sh $$work $$unit || rc=1; \
 	    test -f dv/gate/$${unit}_gate_tb.sv || continue; \
 	    iverilog -g2012 -o $$work/gate.vvp -s $${unit}_gate_tb dv/gate/$${unit}_gate_tb.sv \

@@ -58,8 +58,7 @@ for corner in WC BC; do
   done
 done
 
-# Summary line
-# Run time in minutes, summed over the stages of the flow
+# Summary, with the run time in minutes summed over the stages of the flow
 run_time=$(awk '/^Elapsed time:/ {
     sub(/\[.*/, "", $3); count = split($3, part, ":"); seconds = 0
     for (i = 1; i <= count; i++) seconds = seconds * 60 + part[i]
