@@ -163,6 +163,7 @@ time is the sum of the flow's stages on three cores of a shared machine.
 |---|---|---|---|---|---|---|---|---|---|---|
 | sal_regs | 1,597 | 183 | 47.9% | +1,211.0 | +16.9 | +1,581.1 | +48.3 | 0 | 6 min | `make pnr UNIT=sal_regs` |
 | sal_mbd | 7,885 | 1,235 | 41.8% | +1,121.6 | +18.1 | +1,516.5 | +47.5 | 0 | 37 min | `make pnr UNIT=sal_mbd` |
+| sal_mem_port | 11,485 | 1,591 | 42.7% | +784.7 | +22.6 | +1,342.0 | +48.4 | 0 | 54 min | `make pnr UNIT=sal_mem_port` |
 
 ## Known issues
 
@@ -170,7 +171,7 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Only sal_regs and sal_mbd have passed `make pnr`. The layouts of sal_mem_port, sal_snoop_filter, sal_snoop_engine, sal_ingress, sal_tracker_table and sal_data_buffer have not finished, so the block has not yet passed. |
+| Layout incomplete | sal_regs, sal_mbd and sal_mem_port pass `make pnr`. The layouts of sal_snoop_filter, sal_snoop_engine, sal_ingress, sal_tracker_table and sal_data_buffer have not finished, so the block has not yet passed. |
 | No gate-level test of the whole block | The synthesized netlist of the top level has not been simulated. The testbench is built for Verilator and has not been run in Icarus, so only the routed netlists of sal_regs and sal_mbd are simulated from X through reset. |
 | Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. |
 | held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
