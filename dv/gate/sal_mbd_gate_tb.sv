@@ -15,6 +15,7 @@ module sal_mbd_gate_tb;
   localparam int DVM_DONE_WIDTH = 8;
   localparam int STREAM_WIDTH = 35;
   localparam int B_WIDTH = 10;
+  localparam int READ_DONE_WIDTH = 7;
   localparam int ERROR_WIDTH = 52;
   localparam int RESET_CYCLES = 4;
   localparam int KNOWN_CYCLES = 32;
@@ -42,7 +43,10 @@ module sal_mbd_gate_tb;
       .o_request_ready  (request_ready),
       .i_request        ({REQUEST_WIDTH{1'b0}}),
       .i_port_pending   ({PORTS * TRACKERS{1'b0}}),
+      .i_posted_owed    ({TRACKERS{1'b0}}),
       .i_posted_pending ({2 * WRITE_IDS{1'b0}}),
+      .i_read_done_valid({PORTS{1'b0}}),
+      .i_read_done      ({PORTS * READ_DONE_WIDTH{1'b0}}),
       .o_dvm_job_valid  (dvm_job_valid),
       .i_dvm_job_ready  (1'b1),
       .o_dvm_job        (dvm_job),
