@@ -14,5 +14,6 @@ dv/tb/sal_tb_bind.sv
 dv/tests/sal_mem_test_pkg.sv
 dv/tests/sal_coverage_test_pkg.sv
 dv/tests/sal_mutant_test_pkg.sv
+dv/tests/sal_stress_test_pkg.sv
 dv/tb/sal_tb.sv
 dv/tb/sal_tb_exit.cpp

@@ -4,19 +4,36 @@
 
 class sal_tb_env;
   bit              [63:0] seed;
-  sal_tb_cluster          cluster            [NUM_CLUSTERS];
-  sal_tb_io_master        io                 [NUM_IO_PORTS];
-  sal_tb_requester        port               [   NUM_PORTS];
+  sal_tb_cluster          cluster                 [NUM_CLUSTERS];
+  sal_tb_io_master        io                      [NUM_IO_PORTS];
+  sal_tb_requester        port                    [   NUM_PORTS];
   sal_tb_memory           memory;
   sal_tb_ref_model        ref_model;
   sal_tb_apb              apb;
 
   // Watchdog
-  longint                 watchdog_limit                     = 20000;
-  longint                 edge_budget                        = 1_000_000;
+  longint                 watchdog_limit                          = 20000;
+  longint                 edge_budget                             = 1_000_000;
   longint                 last_progress_edge;
   bit                     in_reset;
-  longint                 reset_release_edge                 = -1;
+  longint                 reset_release_edge                      = -1;
+
+  // Stress settings from the command line, -1 where not given
+  int                     stall_percent                           = -1;
+  int                     w_stall_percent                         = -1;
+  int                     snoop_delay_max                         = -1;
+  int                     ack_delay_max                           = -1;
+  int                     w_early_percent                         = -1;
+  int                     line_limit                              = -1;
+  int                     clean_data_percent                      = -1;
+  int                     memory_write_latency_max                = -1;
+  bit                     memory_slow;
+  bit                     memory_interleave;
+  bit                     memory_b_reorder;
+  bit                     memory_aw_waits_for_w;
+  bit                     one_set;
+  line_t                  one_set_moved           [      line_t];
+  line_t                  one_set_base;
 
   function new(bit [63:0] seed);
     this.seed = seed;
@@ -31,6 +48,96 @@ class sal_tb_env;
       io[index]                = new(this, NUM_CLUSTERS + index, seed);
       port[NUM_CLUSTERS+index] = io[index];
     end
+    read_stress_settings();
+  endfunction
+
+  // ==========================================================================
+  // Stress settings
+  // ==========================================================================
+
+  function void read_stress_settings();
+    void'($value$plusargs("STALL=%d", stall_percent));
+    void'($value$plusargs("W_STALL=%d", w_stall_percent));
+    void'($value$plusargs("SNOOP_DELAY_MAX=%d", snoop_delay_max));
+    void'($value$plusargs("ACK_DELAY_MAX=%d", ack_delay_max));
+    void'($value$plusargs("W_EARLY=%d", w_early_percent));
+    void'($value$plusargs("LINES=%d", line_limit));
+    void'($value$plusargs("CLEAN_DATA=%d", clean_data_percent));
+    void'($value$plusargs("MEM_WRITE_LATENCY=%d", memory_write_latency_max));
+    memory_slow           = $test$plusargs("MEM_SLOW");
+    memory_interleave     = $test$plusargs("MEM_INTERLEAVE");
+    memory_b_reorder      = $test$plusargs("MEM_B_REORDER");
+    memory_aw_waits_for_w = $test$plusargs("MEM_AW_WAITS_FOR_W");
+    one_set               = $test$plusargs("ONE_SET");
+  endfunction
+
+  static function int cap(int percent, int limit);
+    return (limit >= 0 && percent > limit) ? limit : percent;
+  endfunction
+
+  // Settings only tighten what the test chose, so a test keeps its own
+  // stalls where they are harder than the command line asks.
+  function void apply_stress();
+    for (int index = 0; index < NUM_PORTS; index++) begin
+      sal_tb_requester requester = port[index];
+      requester.ar_valid_percent = cap(requester.ar_valid_percent, stall_percent);
+      requester.aw_valid_percent = cap(requester.aw_valid_percent, stall_percent);
+      requester.w_valid_percent  = cap(requester.w_valid_percent, stall_percent);
+      requester.w_valid_percent  = cap(requester.w_valid_percent, w_stall_percent);
+      requester.r_ready_percent  = cap(requester.r_ready_percent, stall_percent);
+      requester.b_ready_percent  = cap(requester.b_ready_percent, stall_percent);
+      if (w_early_percent >= 0) requester.w_early_percent = w_early_percent;
+    end
+    for (int index = 0; index < NUM_CLUSTERS; index++) begin
+      cluster[index].ac_ready_percent = cap(cluster[index].ac_ready_percent, stall_percent);
+      cluster[index].cd_valid_percent = cap(cluster[index].cd_valid_percent, stall_percent);
+      if (snoop_delay_max > cluster[index].snoop_delay_max)
+        cluster[index].snoop_delay_max = snoop_delay_max;
+      if (ack_delay_max > cluster[index].ack_delay_max)
+        cluster[index].ack_delay_max = ack_delay_max;
+      if (clean_data_percent >= 0) cluster[index].clean_data_percent = clean_data_percent;
+    end
+    memory.ar_ready_percent = cap(memory.ar_ready_percent, stall_percent);
+    memory.aw_ready_percent = cap(memory.aw_ready_percent, stall_percent);
+    memory.w_ready_percent  = cap(memory.w_ready_percent, stall_percent);
+    memory.w_ready_percent  = cap(memory.w_ready_percent, w_stall_percent);
+    memory.r_valid_percent  = cap(memory.r_valid_percent, stall_percent);
+    memory.b_valid_percent  = cap(memory.b_valid_percent, stall_percent);
+    if (memory_write_latency_max > memory.write_latency_max)
+      memory.write_latency_max = memory_write_latency_max;
+    if (memory_slow) memory.fast = 1'b0;
+    if (memory_interleave) memory.interleave = 1'b1;
+    if (memory_b_reorder) memory.b_reorder = 1'b1;
+    if (memory_aw_waits_for_w) memory.aw_waits_for_w = 1'b1;
+    reshape_lines();
+  endfunction
+
+  // LINES keeps the first lines of every random line set. ONE_SET moves every
+  // line of those sets into one filter set, keeping its memory port, so that
+  // allocations make victims. The moved lines sit above every line a test
+  // names, so none of them meets a non-snooping line, and a line moved once
+  // is not moved again.
+  function void reshape_lines();
+    for (int index = 0; index < NUM_PORTS; index++) begin
+      line_t lines[$];
+      if (index < NUM_CLUSTERS) lines = cluster[index].line_set;
+      else lines = io[index-NUM_CLUSTERS].line_set;
+      if (line_limit > 0 && lines.size() > line_limit) lines = lines[0:line_limit-1];
+      if (one_set)
+        foreach (lines[position])
+        if ((lines[position] & ONE_SET_REGION) == '0)
+          lines[position] = one_set_line(lines[position]);
+      if (index < NUM_CLUSTERS) cluster[index].line_set = lines;
+      else io[index-NUM_CLUSTERS].line_set = lines;
+    end
+  endfunction
+
+  function line_t one_set_line(line_t line);
+    if (!one_set_moved.exists(line)) begin
+      if (one_set_moved.num() == 0) one_set_base = line | ONE_SET_REGION;
+      one_set_moved[line] = one_set_base + line_t'(one_set_moved.num()) * line_t'(FILTER_SETS);
+    end
+    return one_set_moved[line];
   endfunction
 
   // ==========================================================================
@@ -64,6 +171,7 @@ class sal_tb_env;
     if (in_reset) begin
       in_reset           = 1'b0;
       reset_release_edge = current_edge;
+      apply_stress();
     end
 
     for (int index = 0; index < NUM_MEM_PORTS; index++) memory.sample(index);
@@ -198,6 +306,7 @@ class sal_tb_env;
       cluster[index].ac_ready_percent = ready_percent;
       cluster[index].cd_valid_percent = ready_percent;
     end
+    apply_stress();
   endfunction
 
   function void set_snoop_delay(int delay_min, int delay_max);
@@ -205,6 +314,7 @@ class sal_tb_env;
       cluster[index].snoop_delay_min = delay_min;
       cluster[index].snoop_delay_max = delay_max;
     end
+    apply_stress();
   endfunction
 
   function void set_traffic(bit enable);
@@ -290,6 +400,7 @@ class sal_tb_env;
             memory.reads_accepted,
             memory.writes_accepted
             ));
+    if (memory.b_reorder) tb_note($sformatf("%0d memory B out of order", memory.b_reordered));
     tb_pass();
   endtask
 endclass

@@ -49,6 +49,7 @@ class sal_tb_memory;
   int              b_valid_percent                                    = 100;
   bit              aw_waits_for_w;
   bit              interleave;
+  bit              b_reorder;
   int              read_ids                                           = 32;
   int              write_ids                                          = 16;
 
@@ -65,6 +66,7 @@ class sal_tb_memory;
   sal_mem_w_t      beats               [NUM_MEM_PORTS]      [     $];
   int              write_lines         [NUM_MEM_PORTS]      [line_t];
   int              current_read        [NUM_MEM_PORTS];
+  int              current_b           [NUM_MEM_PORTS];
   bit              read_id_busy        [NUM_MEM_PORTS][int];
   bit              write_id_busy       [NUM_MEM_PORTS][int];
   longint          ar_valid_since      [NUM_MEM_PORTS];
@@ -75,6 +77,7 @@ class sal_tb_memory;
   int unsigned     reads_accepted;
   int unsigned     writes_accepted;
   int unsigned     read_beats;
+  int unsigned     b_reordered;
   int unsigned     line_writes         [       line_t];
 
   function new(sal_tb_env env, bit [63:0] seed);
@@ -93,6 +96,7 @@ class sal_tb_memory;
       read_id_busy[port].delete();
       write_id_busy[port].delete();
       current_read[port]   = -1;
+      current_b[port]      = -1;
       ar_valid_since[port] = -1;
     end
   endfunction
@@ -252,8 +256,10 @@ class sal_tb_memory;
   endfunction
 
   function void write_response_taken(int port);
-    sal_tb_mem_write write = responses[port][0];
-    void'(responses[port].pop_front());
+    sal_tb_mem_write write = responses[port][current_b[port]];
+    if (current_b[port] != 0) b_reordered++;
+    responses[port].delete(current_b[port]);
+    current_b[port] = -1;
     write.b_edge = current_edge;
     write_lines[port].delete(write.line);
     write_id_busy[port].delete(int'(write.id));
@@ -309,15 +315,24 @@ class sal_tb_memory;
     end
     vif.r = r;
 
-    // B
+    // B: the oldest due write, or with reordering any due write
     b = '0;
     vif.b_valid = 1'b0;
     b_held = vif.b_valid_q && !vif.b_ready_q;
-    b_due = responses[port].size() != 0 && responses[port][0].due_edge <= current_edge;
+    if (!b_held) begin
+      int candidates[$];
+      foreach (responses[port][index])
+      if (responses[port][index].due_edge <= current_edge) candidates.push_back(index);
+      current_b[port] = -1;
+      if (candidates.size() != 0)
+        current_b[port] = b_reorder ? candidates[rng.below(candidates.size())] : candidates[0];
+      if (!b_reorder && current_b[port] != 0) current_b[port] = -1;
+    end
+    b_due = current_b[port] >= 0;
     if (b_due && (b_held || rng.chance(b_valid_percent))) begin
       vif.b_valid = 1'b1;
-      b.id        = responses[port][0].id;
-      b.resp      = responses[port][0].resp;
+      b.id        = responses[port][current_b[port]].id;
+      b.resp      = responses[port][current_b[port]].resp;
     end
     vif.b = b;
   endfunction

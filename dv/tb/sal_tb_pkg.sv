@@ -15,6 +15,7 @@ package sal_tb_pkg;
   localparam int NUM_MEM_PORTS = 2;
   localparam int SNOOPS_IN_FLIGHT = 8;
   localparam int FILTER_CLEAR_MAX = 4096;
+  localparam int FILTER_SETS = 2048;
 
   // ==========================================================================
   // Common types
@@ -23,6 +24,9 @@ package sal_tb_pkg;
   typedef bit [LINE_ADDR_WIDTH-1:0] line_t;
   typedef bit [LINE_DATA_WIDTH-1:0] line_data_t;
   typedef bit [LINE_BYTES-1:0] line_mask_t;
+
+  // Base of the lines that ONE_SET moves
+  localparam line_t ONE_SET_REGION = line_t'(1) << (LINE_ADDR_WIDTH - 2);
 
   typedef enum int {
     STATE_I,

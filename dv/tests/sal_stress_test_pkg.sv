@@ -1,0 +1,135 @@
+// ============================================================================
+// sal_stress_test_pkg.sv : random traffic under harder stalls and resets
+// ============================================================================
+
+package sal_stress_test_pkg;
+  import sal_pkg::*;
+  import sal_tb_pkg::*;
+  import sal_test_pkg::*;
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  task automatic run_stress_test(input string name, input sal_tb_env env, output bit found);
+    found = 1'b1;
+    case (name)
+      "stress_mixed_stalled": test_stress_mixed_stalled(env);
+      "stress_victim_mixed":  test_stress_victim_mixed(env);
+      "stress_reset_mixed":   test_stress_reset_mixed(env);
+      default:                found = 1'b0;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Traffic setup
+  // ==========================================================================
+
+  // Every cluster and I/O opcode on a small line set, with I/O barriers
+  function automatic void mixed_traffic(sal_tb_env env, line_t lines[$], line_t no_snoop_lines[$]);
+    mixed_weights(env);
+    for (int index = 0; index < NUM_IO_PORTS; index++) begin
+      env.io[index].op_weight[OP_BARRIER_MEMORY] = 1;
+      env.io[index].op_weight[OP_BARRIER_SYNC]   = 1;
+      env.io[index].line_set                     = lines;
+      env.io[index].no_snoop_set                 = no_snoop_lines;
+      env.io[index].issue_percent                = 15;
+    end
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].line_set       = lines;
+      env.cluster[cluster].issue_percent  = 30;
+      env.cluster[cluster].store_percent  = 20;
+      env.cluster[cluster].keep_snoop_log = 1'b0;
+    end
+  endfunction
+
+  // Stalls on every channel, W beats held back, B out of order and slow
+  // acknowledges, none of which the other random tests combine
+  function automatic void hard_stalls(sal_tb_env env);
+    env.stall_percent            = 50;
+    env.w_stall_percent          = 30;
+    env.w_early_percent          = 30;
+    env.ack_delay_max            = 40;
+    env.snoop_delay_max          = 40;
+    env.memory_write_latency_max = 60;
+    env.memory_interleave        = 1'b1;
+    env.memory_b_reorder         = 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Mixed traffic under hard stalls
+  // ==========================================================================
+
+  task automatic test_stress_mixed_stalled(sal_tb_env env);
+    line_t lines[$];
+    line_t no_snoop_lines[$];
+
+    for (int index = 0; index < 8; index++) lines.push_back(34'h1_6000 + 34'(index));
+    for (int index = 0; index < 2; index++) no_snoop_lines.push_back(34'h1_6800 + 34'(index));
+    mixed_traffic(env, lines, no_snoop_lines);
+    hard_stalls(env);
+    env.set_backpressure(70);
+    env.set_snoop_delay(1, 16);
+    start(env);
+    env.set_traffic(1'b1);
+    while (env.completed() < 3000) env.wait_edges(100);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Victims under every opcode
+  // ==========================================================================
+
+  // Twenty lines in one filter set of sixteen ways, so that allocations by
+  // any opcode make victims while requests to the victim lines are queued
+  task automatic test_stress_victim_mixed(sal_tb_env env);
+    line_t lines[$];
+    line_t no_snoop_lines[$];
+
+    for (int index = 0; index < 20; index++)
+      lines.push_back(34'h1_7000 + 34'(index) * 34'(FILTER_SETS));
+    for (int index = 0; index < 2; index++) no_snoop_lines.push_back(34'h1_7001 + 34'(index));
+    mixed_traffic(env, lines, no_snoop_lines);
+    env.set_backpressure(80);
+    env.set_snoop_delay(1, 12);
+    start(env);
+    env.set_traffic(1'b1);
+    while (env.completed() < 4000) env.wait_edges(100);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Reset under mixed traffic
+  // ==========================================================================
+
+  // Three resets, each in the middle of mixed traffic with barriers, W beats
+  // held back and acknowledges pending. Requesters and memory are reset with
+  // the block and traffic resumes in the first cycle after the clear.
+  task automatic test_stress_reset_mixed(sal_tb_env env);
+    line_t       lines                    [$];
+    line_t       no_snoop_lines           [$];
+    int unsigned mark;
+    sal_tb_rng   rng = new(env.seed, 300);
+
+    for (int index = 0; index < 12; index++) lines.push_back(34'h1_8000 + 34'(index));
+    for (int index = 0; index < 2; index++) no_snoop_lines.push_back(34'h1_8800 + 34'(index));
+    mixed_traffic(env, lines, no_snoop_lines);
+    hard_stalls(env);
+    env.set_backpressure(80);
+    env.set_snoop_delay(1, 16);
+    start(env);
+    env.set_traffic(1'b1);
+
+    for (int round = 0; round < 3; round++) begin
+      mark = env.completed();
+      while (env.completed() < mark + 400) env.wait_edges(1);
+      env.wait_edges(int'(rng.below(40)));
+      env.reset_assert(4 + 9 * round);
+      env.reset_release();
+    end
+    mark = env.completed();
+    while (env.completed() < mark + 600) env.wait_edges(10);
+    env.finish();
+  endtask
+
+endpackage
