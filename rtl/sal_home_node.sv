@@ -171,6 +171,7 @@ module sal_home_node
 
   // Errors
   logic              [ERROR_SOURCES-1:0]      error_valid;
+  logic              [ERROR_SOURCES-1:0][ERROR_COUNT_WIDTH-1:0] error_count;
   sal_error_t        [ERROR_SOURCES-1:0]      error;
 
   // Admission
@@ -389,6 +390,7 @@ module sal_home_node
     .o_port_pending        (port_pending),
     .o_cluster_busy        (tracker_cluster_busy),
     .o_error_valid         (error_valid[ERR_SRC_TRACKER]),
+    .o_error_count         (error_count[ERR_SRC_TRACKER]),
     .o_error               (error[ERR_SRC_TRACKER])
   );
 
@@ -461,6 +463,7 @@ module sal_home_node
     .o_data             (snoop_data),
     .o_cluster_idle     (snoop_cluster_idle),
     .o_error_valid      (error_valid[ERR_SRC_SNOOP]),
+    .o_error_count      (error_count[ERR_SRC_SNOOP]),
     .o_error            (error[ERR_SRC_SNOOP])
   );
 
@@ -599,6 +602,13 @@ module sal_home_node
   // Register file
   // ==========================================================================
 
+  // Ingress admits one request, a memory port takes one B and sal_mbd takes
+  // one request per cycle, so each of them reports at most one error a cycle
+  assign error_count[ERR_SRC_INGRESS] = ERROR_COUNT_WIDTH'(error_valid[ERR_SRC_INGRESS]);
+  assign error_count[ERR_SRC_MEM0]    = ERROR_COUNT_WIDTH'(error_valid[ERR_SRC_MEM0]);
+  assign error_count[ERR_SRC_MEM1]    = ERROR_COUNT_WIDTH'(error_valid[ERR_SRC_MEM1]);
+  assign error_count[ERR_SRC_MBD]     = ERROR_COUNT_WIDTH'(error_valid[ERR_SRC_MBD]);
+
   sal_regs #(
     .NUM_CLUSTERS          (NUM_CLUSTERS),
     .NUM_IO_PORTS          (NUM_IO_PORTS),
@@ -625,6 +635,7 @@ module sal_home_node
     .i_cluster_snoop_idle  (snoop_cluster_idle),
     .i_cluster_mbd_busy    (mbd_cluster_busy),
     .i_error_valid         (error_valid),
+    .i_error_count         (error_count),
     .i_error               (error)
   );
 

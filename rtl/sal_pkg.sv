@@ -240,6 +240,9 @@ package sal_pkg;
   localparam int ERR_SRC_MEM1    = 4;
   localparam int ERR_SRC_MBD     = 5;
 
+  // Errors of one source in one cycle
+  localparam int ERROR_COUNT_WIDTH = 4;
+
   // ==========================================================================
   // Register map (byte offsets)
   // ==========================================================================

@@ -38,12 +38,13 @@ module sal_regs
     input logic [NUM_CLUSTERS-1:0] i_cluster_mbd_busy,
 
     // Error events
-    input logic       [ERROR_SOURCES-1:0] i_error_valid,
-    input sal_error_t [ERROR_SOURCES-1:0] i_error
+    input logic       [ERROR_SOURCES-1:0]                        i_error_valid,
+    input logic       [ERROR_SOURCES-1:0][ERROR_COUNT_WIDTH-1:0] i_error_count,
+    input sal_error_t [ERROR_SOURCES-1:0]                        i_error
 );
 
   localparam int COUNT_WIDTH = 32;
-  localparam int EVENT_WIDTH = $clog2(ERROR_SOURCES + 1);
+  localparam int EVENT_WIDTH = $clog2(ERROR_SOURCES * (2 ** ERROR_COUNT_WIDTH - 1) + 1);
 
   // CONFIG fields
   localparam logic [APB_DATA_WIDTH-1:0] CONFIG_VALUE =
@@ -208,15 +209,15 @@ module sal_regs
   assign irq_clear = write_strobe && i_apb_paddr == REG_IRQ_STATUS && i_apb_pwdata[0];
   assign any_error = i_error_valid != '0;
 
-  // Lowest source index wins
+  // Lowest source index wins the log, and every error of every source counts
   always_comb begin
     first_error  = '0;
     error_events = '0;
     for (int source = ERROR_SOURCES - 1; source >= 0; source--) begin
       if (i_error_valid[source]) begin
-        first_error  = i_error[source];
-        error_events = error_events + 1'b1;
+        first_error = i_error[source];
       end
+      error_events = error_events + EVENT_WIDTH'(i_error_count[source]);
     end
   end
 
@@ -289,6 +290,12 @@ module sal_regs
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log_valid_r |-> log_count_r != '0)
   else $error("sal_regs: logged error with a zero count");
+
+  for (genvar source = 0; source < ERROR_SOURCES; source++) begin : g_source_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_error_valid[source] == (i_error_count[source] != '0))
+    else $error("sal_regs: error source %0d reports a count that disagrees with its valid", source);
+  end
 `endif
 
 endmodule

@@ -9,37 +9,38 @@ module sal_snoop_engine
     parameter int NUM_TRACKERS     = 64,
     parameter int SNOOPS_IN_FLIGHT = 8
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_enable,
-    input  logic            [NUM_CLUSTERS-1:0] i_in_domain,
-    output logic            [NUM_CLUSTERS-1:0] o_ac_valid,
-    input  logic            [NUM_CLUSTERS-1:0] i_ac_ready,
-    output sal_ac_t         [NUM_CLUSTERS-1:0] o_ac,
-    input  logic            [NUM_CLUSTERS-1:0] i_cr_valid,
-    output logic            [NUM_CLUSTERS-1:0] o_cr_ready,
-    input  sal_cr_t         [NUM_CLUSTERS-1:0] i_cr,
-    input  logic            [NUM_CLUSTERS-1:0] i_cd_valid,
-    output logic            [NUM_CLUSTERS-1:0] o_cd_ready,
-    input  sal_cd_t         [NUM_CLUSTERS-1:0] i_cd,
-    input  logic                               i_job_valid,
-    output logic                               o_job_ready,
-    input  sal_snoop_job_t                     i_job,
-    output logic                               o_done_valid,
-    output sal_snoop_done_t                    o_done,
-    output logic            [NUM_TRACKERS-1:0] o_data_pending,
-    input  logic                               i_dvm_job_valid,
-    output logic                               o_dvm_job_ready,
-    input  sal_dvm_job_t                       i_dvm_job,
-    output logic                               o_dvm_done_valid,
-    output sal_dvm_done_t                      o_dvm_done,
-    output logic            [NUM_CLUSTERS-1:0] o_dvm_complete_cr,
-    output logic            [NUM_CLUSTERS-1:0] o_data_valid,
-    input  logic            [NUM_CLUSTERS-1:0] i_data_ready,
-    output sal_snoop_data_t [NUM_CLUSTERS-1:0] o_data,
-    output logic            [NUM_CLUSTERS-1:0] o_cluster_idle,
-    output logic                               o_error_valid,
-    output sal_error_t                         o_error
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_enable,
+    input  logic            [     NUM_CLUSTERS-1:0] i_in_domain,
+    output logic            [     NUM_CLUSTERS-1:0] o_ac_valid,
+    input  logic            [     NUM_CLUSTERS-1:0] i_ac_ready,
+    output sal_ac_t         [     NUM_CLUSTERS-1:0] o_ac,
+    input  logic            [     NUM_CLUSTERS-1:0] i_cr_valid,
+    output logic            [     NUM_CLUSTERS-1:0] o_cr_ready,
+    input  sal_cr_t         [     NUM_CLUSTERS-1:0] i_cr,
+    input  logic            [     NUM_CLUSTERS-1:0] i_cd_valid,
+    output logic            [     NUM_CLUSTERS-1:0] o_cd_ready,
+    input  sal_cd_t         [     NUM_CLUSTERS-1:0] i_cd,
+    input  logic                                    i_job_valid,
+    output logic                                    o_job_ready,
+    input  sal_snoop_job_t                          i_job,
+    output logic                                    o_done_valid,
+    output sal_snoop_done_t                         o_done,
+    output logic            [     NUM_TRACKERS-1:0] o_data_pending,
+    input  logic                                    i_dvm_job_valid,
+    output logic                                    o_dvm_job_ready,
+    input  sal_dvm_job_t                            i_dvm_job,
+    output logic                                    o_dvm_done_valid,
+    output sal_dvm_done_t                           o_dvm_done,
+    output logic            [     NUM_CLUSTERS-1:0] o_dvm_complete_cr,
+    output logic            [     NUM_CLUSTERS-1:0] o_data_valid,
+    input  logic            [     NUM_CLUSTERS-1:0] i_data_ready,
+    output sal_snoop_data_t [     NUM_CLUSTERS-1:0] o_data,
+    output logic            [     NUM_CLUSTERS-1:0] o_cluster_idle,
+    output logic                                    o_error_valid,
+    output logic            [ERROR_COUNT_WIDTH-1:0] o_error_count,
+    output sal_error_t                              o_error
 );
 
   // ==========================================================================
@@ -686,62 +687,47 @@ module sal_snoop_engine
   // Error reports
   // ==========================================================================
 
-  // Events wait in flags and go out one per cycle. A repeat of the same kind
-  // from the same cluster before its report merges with it. Line snoop errors
-  // are logged by their tracker, which knows the line and opcode, so only
-  // DVM snoop errors are logged here.
+  // Every event is counted in its own cycle, and the lowest kind and cluster
+  // goes to the log. Line snoop errors are logged by their tracker, which
+  // knows the line and opcode, so only DVM snoop errors are logged here.
   localparam sal_error_kind_e ERROR_KIND[ERROR_KINDS] = '{
       ERR_SNOOP_RESPONSE,
       ERR_UNEXPECTED_CR,
       ERR_UNEXPECTED_CD
   };
 
-  logic       [ERROR_KINDS-1:0][NUM_CLUSTERS-1:0] error_flag_r;
-  logic       [ERROR_KINDS-1:0][NUM_CLUSTERS-1:0] error_flag_nxt;
-  logic                                           error_pick_valid;
-  sal_error_t                                     error_pick;
+  logic       [      ERROR_KINDS-1:0][NUM_CLUSTERS-1:0] error_event;
+  logic       [ERROR_COUNT_WIDTH-1:0]                   error_count;
+  sal_error_t                                           error_pick;
+
+  assign error_event = {unexpected_cd, unexpected_cr, snoop_error};
 
   always_comb begin
-    logic [             1:0] pick_kind;
-    logic [CLUSTER_BITS-1:0] pick_cluster;
-    pick_kind        = 0;
-    pick_cluster     = 0;
-    error_pick_valid = 1'b0;
+    error_count = '0;
+    error_pick  = '0;
     for (int kind = ERROR_KINDS - 1; kind >= 0; kind--) begin
       for (int cluster = NUM_CLUSTERS - 1; cluster >= 0; cluster--) begin
-        if (error_flag_r[kind][cluster]) begin
-          error_pick_valid = 1'b1;
-          pick_kind        = 2'(kind);
-          pick_cluster     = CLUSTER_BITS'(cluster);
+        if (error_event[kind][cluster]) begin
+          error_count     = error_count + 1'b1;
+          error_pick.kind = ERROR_KIND[kind];
+          error_pick.port = PORT_WIDTH'(cluster);
         end
       end
     end
-
-    error_pick      = '0;
-    error_pick.kind = ERROR_KIND[pick_kind];
-    error_pick.port = PORT_WIDTH'(pick_cluster);
-
-    error_flag_nxt  = error_flag_r;
-    if (error_pick_valid) begin
-      error_flag_nxt[pick_kind][pick_cluster] = 1'b0;
-    end
-    error_flag_nxt[0] = error_flag_nxt[0] | snoop_error;
-    error_flag_nxt[1] = error_flag_nxt[1] | unexpected_cr;
-    error_flag_nxt[2] = error_flag_nxt[2] | unexpected_cd;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      error_flag_r  <= '0;
       o_error_valid <= 1'b0;
+      o_error_count <= '0;
     end else begin
-      error_flag_r  <= error_flag_nxt;
-      o_error_valid <= error_pick_valid;
+      o_error_valid <= error_event != '0;
+      o_error_count <= error_count;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (error_pick_valid) begin
+    if (error_event != '0) begin
       o_error <= error_pick;
     end
   end
@@ -756,6 +742,8 @@ module sal_snoop_engine
     else $fatal(1, "sal_snoop_engine: too many clusters or trackers");
     assert (SNOOPS_IN_FLIGHT >= 1 && QUEUE_DEPTH >= 2)
     else $fatal(1, "sal_snoop_engine: bad queue sizes");
+    assert (ERROR_KINDS * NUM_CLUSTERS < 2 ** ERROR_COUNT_WIDTH)
+    else $fatal(1, "sal_snoop_engine: error count too narrow");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -44,8 +44,9 @@ module sal_tracker_ack
     output logic [NUM_CLUSTERS-1:0]                     o_wack,
     output logic [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] o_wack_head,
 
-    output logic       o_error_valid,
-    output sal_error_t o_error
+    output logic                               o_error_valid,
+    output logic       [ERROR_COUNT_WIDTH-1:0] o_error_count,
+    output sal_error_t                         o_error
 );
 
   // ==========================================================================
@@ -167,12 +168,24 @@ module sal_tracker_ack
   // Unexpected acknowledges
   // ==========================================================================
 
-  // Two strays in one cycle are counted as one
+  // Each stray counts, and the lowest RACK, else the lowest WACK, is logged
+  logic [ERROR_COUNT_WIDTH-1:0] stray_count;
+
+  always_comb begin
+    stray_count = '0;
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      stray_count = stray_count + ERROR_COUNT_WIDTH'(rack_unexpected[cluster]) +
+          ERROR_COUNT_WIDTH'(wack_unexpected[cluster]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_error_valid <= 1'b0;
+      o_error_count <= '0;
     end else begin
       o_error_valid <= rack_unexpected != '0 || wack_unexpected != '0;
+      o_error_count <= stray_count;
     end
   end
 
@@ -200,6 +213,11 @@ module sal_tracker_ack
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (2 * NUM_CLUSTERS < 2 ** ERROR_COUNT_WIDTH)
+    else $fatal(1, "sal_tracker_ack: error count too narrow");
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_b_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_b_valid[port] && !i_b_ready[port] |=> o_b_valid[port] && $stable(

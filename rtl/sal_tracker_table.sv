@@ -86,10 +86,11 @@ module sal_tracker_table
     input  logic                [NUM_CLUSTERS-1:0] i_wack,
 
     // Status
-    output logic       [   NUM_PORTS-1:0][NUM_TRACKERS-1:0] o_port_pending,
-    output logic       [NUM_CLUSTERS-1:0]                   o_cluster_busy,
-    output logic                                            o_error_valid,
-    output sal_error_t                                      o_error
+    output logic       [        NUM_PORTS-1:0][NUM_TRACKERS-1:0] o_port_pending,
+    output logic       [     NUM_CLUSTERS-1:0]                   o_cluster_busy,
+    output logic                                                 o_error_valid,
+    output logic       [ERROR_COUNT_WIDTH-1:0]                   o_error_count,
+    output sal_error_t                                           o_error
 );
 
   localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
@@ -521,18 +522,19 @@ module sal_tracker_table
   // B responses and acknowledges
   // ==========================================================================
 
-  logic       [   NUM_PORTS-1:0]                     b_sent;
-  logic       [   NUM_PORTS-1:0][ TRACKER_WIDTH-1:0] b_sent_tracker;
-  logic       [NUM_CLUSTERS-1:0]                     rack;
-  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_head;
-  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_tail;
-  logic       [NUM_CLUSTERS-1:0]                     wack;
-  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_head;
-  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_tail;
-  logic                                              ack_error_valid;
-  sal_error_t                                        ack_error;
-  logic       [  PORT_WIDTH-1:0]                     b_pick_port;
-  sal_b_t                                            b_pick_response;
+  logic       [        NUM_PORTS-1:0]                     b_sent;
+  logic       [        NUM_PORTS-1:0][ TRACKER_WIDTH-1:0] b_sent_tracker;
+  logic       [     NUM_CLUSTERS-1:0]                     rack;
+  logic       [     NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_head;
+  logic       [     NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_tail;
+  logic       [     NUM_CLUSTERS-1:0]                     wack;
+  logic       [     NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_head;
+  logic       [     NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_tail;
+  logic                                                   ack_error_valid;
+  logic       [ERROR_COUNT_WIDTH-1:0]                     ack_error_count;
+  sal_error_t                                             ack_error;
+  logic       [       PORT_WIDTH-1:0]                     b_pick_port;
+  sal_b_t                                                 b_pick_response;
 
   always_comb begin
     b_pick_port     = '0;
@@ -574,6 +576,7 @@ module sal_tracker_table
       .o_wack           (wack),
       .o_wack_head      (wack_head),
       .o_error_valid    (ack_error_valid),
+      .o_error_count    (ack_error_count),
       .o_error          (ack_error)
   );
 
@@ -582,7 +585,8 @@ module sal_tracker_table
   // ==========================================================================
 
   // Snoop, memory read and waited-write errors are logged with the line and
-  // opcode of the tracker, one per cycle, behind stray acknowledges
+  // opcode of the tracker, one per cycle. They are counted beside stray
+  // acknowledges, which take the log first.
   logic            [NUM_TRACKERS-1:0]                 error_report;
   sal_error_kind_e [NUM_TRACKERS-1:0]                 error_kind;
   logic            [NUM_TRACKERS-1:0][PORT_WIDTH-1:0] error_port;
@@ -593,7 +597,7 @@ module sal_tracker_table
 
   assign report_lowest = error_report & (~error_report + 1'b1);
 
-  assign report_take   = error_report != '0 && !ack_error_valid;
+  assign report_take   = error_report != '0;
   assign report_grant  = report_take ? report_lowest : '0;
 
   always_comb begin
@@ -620,8 +624,10 @@ module sal_tracker_table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_error_valid <= 1'b0;
+      o_error_count <= '0;
     end else begin
       o_error_valid <= ack_error_valid || report_take;
+      o_error_count <= ack_error_count + ERROR_COUNT_WIDTH'(report_take);
     end
   end
 

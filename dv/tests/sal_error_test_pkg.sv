@@ -1119,6 +1119,87 @@ package sal_error_test_pkg;
   endtask
 
   // ==========================================================================
+  // Several errors of one source in one cycle
+  // ==========================================================================
+
+  // Cycles for the count to settle after it first reaches the expected value
+  localparam int ERROR_SETTLE = 40;
+
+  // Any one of the errors may be logged, and the count holds all of them
+  task automatic expect_error_count(sal_tb_env env, int unsigned count, sal_error_kind_e kinds[$],
+                                    string what);
+    error_log_t log;
+    bit         kind_allowed = 1'b0;
+
+    wait_error_logged(env, count, what);
+    env.wait_edges(ERROR_SETTLE);
+    read_error_log(env, log);
+    tb_note($sformatf(
+            "%s: valid %0d overflow %0d kind %0d port %0d count %0d",
+            what,
+            log.valid,
+            log.overflow,
+            log.kind,
+            log.port,
+            log.count
+            ));
+    foreach (kinds[index]) if (log.kind == kinds[index]) kind_allowed = 1'b1;
+    if (!log.valid || !kind_allowed)
+      tb_fail($sformatf("%s: log valid %0d kind %0d", what, log.valid, log.kind));
+    if (log.count != count || !log.overflow || !log.irq_status)
+      tb_fail($sformatf(
+              "%s: ERROR_COUNT %0d overflow %0d interrupt %0d, expected %0d, 1 and 1",
+              what,
+              log.count,
+              log.overflow,
+              log.irq_status,
+              count
+              ));
+  endtask
+
+  // Stray CR and CD repeat from every cluster, three clusters answer DVM
+  // snoops with Error, and every cluster sends a stray RACK and WACK at once
+  task automatic test_error_count_every_event(sal_tb_env env);
+    sal_tb_request message;
+
+    env.memory.fast = 1'b1;
+    start(env);
+    env.transact(env.cluster[3].make_request(OP_READ_SHARED, 34'h0_E400));
+    clear_error_log(env);
+
+    // Two stray CRs and two stray CDs from every cluster
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].stray_cr = 2;
+      env.cluster[cluster].stray_cd = 2;
+    end
+    expect_error_count(env, 4 * NUM_CLUSTERS, '{ERR_UNEXPECTED_CR, ERR_UNEXPECTED_CD},
+                       "two stray CRs and two stray CDs from every cluster");
+    clear_error_log(env);
+
+    // DVM snoop errors from every other cluster
+    env.set_snoop_delay(1, 1);
+    for (int cluster = 1; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].dvm_error_answers = 1;
+    end
+    message = new_request(0, OP_DVM_MESSAGE, 34'h0_0DB0, 8'h64, 0, 0);
+    message.error_expected = 1'b1;
+    env.transact(message);
+    expect_error_count(env, NUM_CLUSTERS - 1, '{ERR_SNOOP_RESPONSE},
+                       "DVM snoop errors from every other cluster");
+    clear_error_log(env);
+
+    // Stray RACK and WACK from every cluster
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].stray_rack = 1;
+      env.cluster[cluster].stray_wack = 1;
+    end
+    expect_error_count(env, 2 * NUM_CLUSTERS, '{ERR_UNEXPECTED_ACK},
+                       "stray RACK and WACK from every cluster");
+    clear_error_log(env);
+    env.finish();
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -1132,6 +1213,7 @@ package sal_error_test_pkg;
       "dvm_random":                test_dvm_random(env);
       "bandwidth_with_writebacks": test_bandwidth_with_writebacks(env);
       "hammer_held_io":            test_hammer_held_io(env);
+      "error_count_every_event":   test_error_count_every_event(env);
       default:                     found = 1'b0;
     endcase
   endtask
