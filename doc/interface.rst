@@ -1722,7 +1722,8 @@ response error records the line address of the request (address bits 5:0
 zero), its opcode, and as the port the cluster that answered with Error. A
 filter victim records CleanInvalid (0x09) as its opcode. A request whose
 snoops return Error more than once makes one entry, for the first such
-response, or for the lowest cluster when several arrive in one cycle. An Error
+response, or for the lowest cluster when several arrive in one cycle, and
+every one of those responses is counted. An Error
 on a DVM snoop, and CR, CD and acknowledge errors, record the cluster as the
 port and leave the rest undefined. A further error
 while the log is valid sets the overflow bit and is only counted. When

@@ -243,6 +243,10 @@ package sal_pkg;
   // Errors of one source in one cycle
   localparam int ERROR_COUNT_WIDTH = 4;
 
+  // Snoop responses with Error for one request
+  localparam int SNOOP_ERROR_WIDTH = 3;
+  typedef logic [SNOOP_ERROR_WIDTH-1:0] sal_snoop_errors_t;
+
   // ==========================================================================
   // Register map (byte offsets)
   // ==========================================================================
@@ -335,7 +339,7 @@ package sal_pkg;
     logic                     pass_dirty_seen;
     logic                     dirty_dropped;
     logic                     shared_seen;
-    logic                     error_seen;
+    sal_snoop_errors_t        error_count;
     logic [PORT_WIDTH-1:0]    error_cluster;
   } sal_snoop_done_t;
 

@@ -467,19 +467,20 @@ module sal_snoop_engine
   // Collation per tracker
   // ==========================================================================
 
-  logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_r;
-  logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_nxt;
-  logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] data_pending_r;
-  logic [NUM_TRACKERS-1:0]                   data_seen_r;
-  logic [NUM_TRACKERS-1:0]                   pass_dirty_r;
-  logic [NUM_TRACKERS-1:0]                   dirty_dropped_r;
-  logic [NUM_TRACKERS-1:0]                   shared_r;
-  logic [NUM_TRACKERS-1:0]                   error_r;
-  logic [NUM_TRACKERS-1:0][CLUSTER_BITS-1:0] error_cluster_r;
-  logic [NUM_TRACKERS-1:0]                   done_ready_r;
-  logic [NUM_TRACKERS-1:0]                   done_grant;
-  logic [TRACKER_BITS-1:0]                   done_index;
-  logic                                      done_any;
+  logic              [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_r;
+  logic              [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_nxt;
+  logic              [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] data_pending_r;
+  logic              [NUM_TRACKERS-1:0]                   data_seen_r;
+  logic              [NUM_TRACKERS-1:0]                   pass_dirty_r;
+  logic              [NUM_TRACKERS-1:0]                   dirty_dropped_r;
+  logic              [NUM_TRACKERS-1:0]                   shared_r;
+  sal_snoop_errors_t [NUM_TRACKERS-1:0]                   error_count_r;
+  sal_snoop_errors_t [NUM_TRACKERS-1:0]                   error_count_nxt;
+  logic              [NUM_TRACKERS-1:0][CLUSTER_BITS-1:0] error_cluster_r;
+  logic              [NUM_TRACKERS-1:0]                   done_ready_r;
+  logic              [NUM_TRACKERS-1:0]                   done_grant;
+  logic              [TRACKER_BITS-1:0]                   done_index;
+  logic                                                   done_any;
 
   // A tracker is collated once every CR is in. CD beats still on their way
   // are tracked apart, and the table keeps the line until they have landed.
@@ -531,10 +532,11 @@ module sal_snoop_engine
       pass_dirty_r    <= '0;
       dirty_dropped_r <= '0;
       shared_r        <= '0;
-      error_r         <= '0;
+      error_count_r   <= '0;
       done_ready_r    <= '0;
     end else begin
-      pending_r <= pending_nxt;
+      pending_r     <= pending_nxt;
+      error_count_r <= error_count_nxt;
       for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
         if (job_accept && 32'(i_job.tracker) == tracker) begin
           claimed_r[tracker]       <= 1'b0;
@@ -542,7 +544,6 @@ module sal_snoop_engine
           pass_dirty_r[tracker]    <= 1'b0;
           dirty_dropped_r[tracker] <= 1'b0;
           shared_r[tracker]        <= 1'b0;
-          error_r[tracker]         <= 1'b0;
         end
         for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
           if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
@@ -560,9 +561,6 @@ module sal_snoop_engine
             if (i_cr[cluster].resp.is_shared) begin
               shared_r[tracker] <= 1'b1;
             end
-            if (i_cr[cluster].resp.error) begin
-              error_r[tracker] <= 1'b1;
-            end
           end
         end
 
@@ -578,6 +576,22 @@ module sal_snoop_engine
     end
   end
 
+  // Every response with Error counts, so the log count sees each of them
+  always_comb begin
+    error_count_nxt = error_count_r;
+    for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
+      if (job_accept && 32'(i_job.tracker) == tracker) begin
+        error_count_nxt[tracker] = '0;
+      end
+      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+        if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
+            32'(response_entry[cluster].id) == tracker && i_cr[cluster].resp.error) begin
+          error_count_nxt[tracker] = error_count_nxt[tracker] + 1'b1;
+        end
+      end
+    end
+  end
+
   // The first cluster to answer with Error is kept for the log, the lowest
   // one when several answer in the same cycle
   always_ff @(posedge i_clk) begin
@@ -588,7 +602,7 @@ module sal_snoop_engine
         for (int cluster = NUM_CLUSTERS - 1; cluster >= 0; cluster--) begin
           if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
               32'(response_entry[cluster].id) == tracker && i_cr[cluster].resp.error &&
-              !error_r[tracker]) begin
+              error_count_r[tracker] == '0) begin
             error_cluster_r[tracker] <= CLUSTER_BITS'(cluster);
           end
         end
@@ -618,7 +632,7 @@ module sal_snoop_engine
   assign o_done.pass_dirty_seen = pass_dirty_r[done_index];
   assign o_done.dirty_dropped   = dirty_dropped_r[done_index];
   assign o_done.shared_seen     = shared_r[done_index];
-  assign o_done.error_seen      = error_r[done_index];
+  assign o_done.error_count     = error_count_r[done_index];
   assign o_done.error_cluster   = PORT_WIDTH'(error_cluster_r[done_index]);
 
   // ==========================================================================
@@ -742,7 +756,8 @@ module sal_snoop_engine
     else $fatal(1, "sal_snoop_engine: too many clusters or trackers");
     assert (SNOOPS_IN_FLIGHT >= 1 && QUEUE_DEPTH >= 2)
     else $fatal(1, "sal_snoop_engine: bad queue sizes");
-    assert (ERROR_KINDS * NUM_CLUSTERS < 2 ** ERROR_COUNT_WIDTH)
+    assert (ERROR_KINDS * NUM_CLUSTERS < 2 ** ERROR_COUNT_WIDTH &&
+            NUM_CLUSTERS < 2 ** SNOOP_ERROR_WIDTH)
     else $fatal(1, "sal_snoop_engine: error count too narrow");
   end
 

@@ -58,7 +58,7 @@ module sal_tracker_entry
     input logic i_snoop_data_seen,
     input logic i_snoop_pass_dirty,
     input logic i_snoop_dirty_dropped,
-    input logic i_snoop_error,
+    input sal_snoop_errors_t i_snoop_error_count,
     input logic [PORT_WIDTH-1:0] i_snoop_error_cluster,
     input logic i_snoop_data_pending,
     input logic i_mem_pick,
@@ -101,7 +101,8 @@ module sal_tracker_entry
     output logic                                   o_stream_error,
     output logic                                   o_error_report,
     output sal_error_kind_e                        o_error_kind,
-    output logic              [    PORT_WIDTH-1:0] o_error_port
+    output logic              [    PORT_WIDTH-1:0] o_error_port,
+    output sal_snoop_errors_t                      o_error_count
 );
 
   localparam logic [TRACKER_WIDTH-1:0] SELF = TRACKER_WIDTH'(INDEX);
@@ -160,7 +161,8 @@ module sal_tracker_entry
   logic                                   report_r;
   logic                                   report_write_r;
   logic                                   snoop_error_r;
-  logic                                   snoop_report_r;
+  sal_snoop_errors_t                      snoop_report_r;
+  sal_snoop_errors_t                      snoop_report_nxt;
   logic              [    PORT_WIDTH-1:0] error_cluster_r;
 
   logic                                   stream_queued_r;
@@ -246,7 +248,7 @@ module sal_tracker_entry
 
   always_comb begin
     free_now = 1'b0;
-    if (valid_r && !i_snoop_data_pending && reads_settled && !report_r && !snoop_report_r &&
+    if (valid_r && !i_snoop_data_pending && reads_settled && !report_r && snoop_report_r == '0 &&
         (!in_queue_r || release_now)) begin
       if (victim_r) begin
         free_now = collated_r && writes_complete;
@@ -308,7 +310,6 @@ module sal_tracker_entry
   logic                                report_nxt;
   logic                                report_write_nxt;
   logic                                snoop_error_nxt;
-  logic                                snoop_report_nxt;
   logic            [   PORT_WIDTH-1:0] error_cluster_nxt;
   logic                                stream_queued_nxt;
   logic                                b_queued_nxt;
@@ -475,10 +476,9 @@ module sal_tracker_entry
       snoop_busy_nxt = 1'b0;
       data_seen_nxt  = seen;
       pass_dirty_nxt = pass_dirty_r || i_snoop_pass_dirty;
-      error_nxt      = error_r || i_snoop_error;
-      if (i_snoop_error && !snoop_error_r) begin
+      error_nxt      = error_r || i_snoop_error_count != '0;
+      if (i_snoop_error_count != '0 && !snoop_error_r) begin
         snoop_error_nxt   = 1'b1;
-        snoop_report_nxt  = 1'b1;
         error_cluster_nxt = i_snoop_error_cluster;
       end
       if (!round_two_r && !seen && second_targets_r != '0) begin
@@ -532,10 +532,15 @@ module sal_tracker_entry
       report_nxt       = 1'b1;
       report_write_nxt = i_mem_write_done;
     end
-    if (i_error_reported && snoop_report_r) begin
-      snoop_report_nxt = 1'b0;
+    if (i_error_reported && snoop_report_r != '0) begin
+      snoop_report_nxt = '0;
     end else if (i_error_reported) begin
       report_nxt = 1'b0;
+    end
+
+    // Every response with Error is counted, those of a second round too
+    if (i_snoop_done) begin
+      snoop_report_nxt = snoop_report_nxt + i_snoop_error_count;
     end
     if (i_mem_write_posted) begin
       write_posted_nxt = 1'b1;
@@ -614,7 +619,7 @@ module sal_tracker_entry
       report_nxt = 1'b0;
       report_write_nxt = 1'b0;
       snoop_error_nxt = 1'b0;
-      snoop_report_nxt = 1'b0;
+      snoop_report_nxt = '0;
       error_cluster_nxt = '0;
       stream_queued_nxt = 1'b0;
       b_queued_nxt = 1'b0;
@@ -674,7 +679,7 @@ module sal_tracker_entry
       report_r          <= 1'b0;
       report_write_r    <= 1'b0;
       snoop_error_r     <= 1'b0;
-      snoop_report_r    <= 1'b0;
+      snoop_report_r    <= '0;
       error_cluster_r   <= '0;
       stream_queued_r   <= 1'b0;
       b_queued_r        <= 1'b0;
@@ -783,13 +788,15 @@ module sal_tracker_entry
 
   // A snoop error goes out first, because a memory error can only follow it
   always_comb begin
-    o_error_report = snoop_report_r || report_r;
-    if (snoop_report_r) begin
-      o_error_kind = ERR_SNOOP_RESPONSE;
-      o_error_port = error_cluster_r;
+    o_error_report = snoop_report_r != '0 || report_r;
+    if (snoop_report_r != '0) begin
+      o_error_kind  = ERR_SNOOP_RESPONSE;
+      o_error_port  = error_cluster_r;
+      o_error_count = snoop_report_r;
     end else begin
-      o_error_kind = report_write_r ? ERR_MEM_WRITE : ERR_MEM_READ;
-      o_error_port = info_r.port;
+      o_error_kind  = report_write_r ? ERR_MEM_WRITE : ERR_MEM_READ;
+      o_error_port  = info_r.port;
+      o_error_count = sal_snoop_errors_t'(1);
     end
   end
 
@@ -908,7 +915,7 @@ module sal_tracker_entry
   else $error("sal_tracker_entry %0d: line released with work in flight", INDEX);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_error_reported |-> report_r || snoop_report_r)
+    i_error_reported |-> report_r || snoop_report_r != '0)
   else $error("sal_tracker_entry %0d: error reported twice", INDEX);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

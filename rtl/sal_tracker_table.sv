@@ -587,13 +587,15 @@ module sal_tracker_table
   // Snoop, memory read and waited-write errors are logged with the line and
   // opcode of the tracker, one per cycle. They are counted beside stray
   // acknowledges, which take the log first.
-  logic            [NUM_TRACKERS-1:0]                 error_report;
-  sal_error_kind_e [NUM_TRACKERS-1:0]                 error_kind;
-  logic            [NUM_TRACKERS-1:0][PORT_WIDTH-1:0] error_port;
-  logic            [NUM_TRACKERS-1:0]                 report_lowest;
-  logic            [NUM_TRACKERS-1:0]                 report_grant;
-  logic                                               report_take;
-  sal_error_t                                         tracker_error;
+  logic              [NUM_TRACKERS-1:0]                        error_report;
+  sal_error_kind_e   [NUM_TRACKERS-1:0]                        error_kind;
+  logic              [NUM_TRACKERS-1:0][       PORT_WIDTH-1:0] error_port;
+  logic              [NUM_TRACKERS-1:0][SNOOP_ERROR_WIDTH-1:0] error_count;
+  sal_snoop_errors_t                                           tracker_error_count;
+  logic              [NUM_TRACKERS-1:0]                        report_lowest;
+  logic              [NUM_TRACKERS-1:0]                        report_grant;
+  logic                                                        report_take;
+  sal_error_t                                                  tracker_error;
 
   assign report_lowest = error_report & (~error_report + 1'b1);
 
@@ -605,14 +607,17 @@ module sal_tracker_table
     logic [    $bits(sal_opcode_e)-1:0] opcode;
     logic [        LINE_ADDR_WIDTH-1:0] line;
 
-    kind               = '0;
-    tracker_error.port = '0;
-    opcode             = '0;
-    line               = '0;
+    kind                = '0;
+    tracker_error.port  = '0;
+    tracker_error_count = '0;
+    opcode              = '0;
+    line                = '0;
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
       kind = kind | (error_kind[entry] & {$bits(sal_error_kind_e) {report_lowest[entry]}});
       tracker_error.port = tracker_error.port |
                            (error_port[entry] & {PORT_WIDTH{report_lowest[entry]}});
+      tracker_error_count = tracker_error_count |
+                            (error_count[entry] & {SNOOP_ERROR_WIDTH{report_lowest[entry]}});
       opcode = opcode | (info[entry].opcode & {$bits(sal_opcode_e) {report_lowest[entry]}});
       line = line | (info[entry].line & {LINE_ADDR_WIDTH{report_lowest[entry]}});
     end
@@ -627,7 +632,8 @@ module sal_tracker_table
       o_error_count <= '0;
     end else begin
       o_error_valid <= ack_error_valid || report_take;
-      o_error_count <= ack_error_count + ERROR_COUNT_WIDTH'(report_take);
+      o_error_count <= ack_error_count +
+          (report_take ? ERROR_COUNT_WIDTH'(tracker_error_count) : '0);
     end
   end
 
@@ -867,7 +873,7 @@ module sal_tracker_table
         .i_snoop_data_seen       (i_snoop_done.data_seen),
         .i_snoop_pass_dirty      (i_snoop_done.pass_dirty_seen),
         .i_snoop_dirty_dropped   (i_snoop_done.dirty_dropped),
-        .i_snoop_error           (i_snoop_done.error_seen),
+        .i_snoop_error_count     (i_snoop_done.error_count),
         .i_snoop_error_cluster   (i_snoop_done.error_cluster),
         .i_snoop_data_pending    (i_snoop_data_pending[entry]),
         .i_mem_pick              (mem_pick_entry),
@@ -906,7 +912,8 @@ module sal_tracker_table
         .o_stream_error          (stream_error[entry]),
         .o_error_report          (error_report[entry]),
         .o_error_kind            (error_kind[entry]),
-        .o_error_port            (error_port[entry])
+        .o_error_port            (error_port[entry]),
+        .o_error_count           (error_count[entry])
     );
   end
 
@@ -936,6 +943,11 @@ module sal_tracker_table
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (2 * NUM_CLUSTERS + 2 ** SNOOP_ERROR_WIDTH - 1 < 2 ** ERROR_COUNT_WIDTH)
+    else $fatal(1, "sal_tracker_table: error count too narrow");
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stream_valid && !i_stream_ready |=> o_stream_valid && $stable(
       o_stream

@@ -1157,10 +1157,13 @@ package sal_error_test_pkg;
               ));
   endtask
 
-  // Stray CR and CD repeat from every cluster, three clusters answer DVM
-  // snoops with Error, and every cluster sends a stray RACK and WACK at once
+  // Stray CR and CD repeat from every cluster, several holders answer the
+  // snoops of one request with Error, three clusters answer DVM snoops with
+  // Error, and every cluster sends a stray RACK and WACK at once
   task automatic test_error_count_every_event(sal_tb_env env);
+    line_t         line = 34'h0_E500;
     sal_tb_request message;
+    sal_tb_request request;
 
     env.memory.fast = 1'b1;
     start(env);
@@ -1174,6 +1177,38 @@ package sal_error_test_pkg;
     end
     expect_error_count(env, 4 * NUM_CLUSTERS, '{ERR_UNEXPECTED_CR, ERR_UNEXPECTED_CD},
                        "two stray CRs and two stray CDs from every cluster");
+    clear_error_log(env);
+
+    // ReadUnique snoops three holders, each of which answers with Error
+    for (int cluster = 1; cluster < NUM_CLUSTERS; cluster++) begin
+      env.transact(env.cluster[cluster].make_request(OP_READ_SHARED, line));
+    end
+    clear_error_log(env);
+    for (int cluster = 1; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].snoop_error_lines[line] = 1'b1;
+    end
+    request = env.cluster[0].make_request(OP_READ_UNIQUE, line);
+    request.error_expected = 1'b1;
+    env.transact(request);
+    check_error_log(env, "three holders answer ReadUnique with Error", ERR_SNOOP_RESPONSE, -1,
+                    int'(OP_READ_UNIQUE), line_address(line), ADDR_LINE, NUM_CLUSTERS - 1, 1'b1);
+    clear_error_log(env);
+
+    // ReadShared snoops one of two holders, then the other, and both answer
+    // without data and with Error
+    for (int cluster = 1; cluster < 3; cluster++) begin
+      env.transact(env.cluster[cluster].make_request(OP_READ_SHARED, line + 1));
+      holder_answers(env, cluster, 1'b0);
+    end
+    clear_error_log(env);
+    for (int cluster = 1; cluster < 3; cluster++) begin
+      env.cluster[cluster].snoop_error_lines[line+1] = 1'b1;
+    end
+    request = env.cluster[0].make_request(OP_READ_SHARED, line + 1);
+    request.error_expected = 1'b1;
+    env.transact(request);
+    check_error_log(env, "two holders answer ReadShared in turn with Error", ERR_SNOOP_RESPONSE,
+                    -1, int'(OP_READ_SHARED), line_address(line + 1), ADDR_LINE, 2, 1'b1);
     clear_error_log(env);
 
     // DVM snoop errors from every other cluster
