@@ -428,8 +428,8 @@ job queue pointers at their wrap. The faults found are in the error counts
 of sal_tracker_ack and sal_snoop_engine, in sal_mbd and sal_mbd_dvm, and in
 the posted-write status that sal_mbd reads.
 
-Table 5 lists the faults found. Every test named in it for a fault is in the
-test list as a known issue. The last row is a case that did not fail and is
+Table 5 lists the faults found. Every test named in it for a fault not yet
+fixed is in the test list as a known issue. The last row is a case that did not fail and is
 kept as a test.
 
 .. list-table:: Table 5. Faults found in the review of the tracker table, snoop engine, filter and barrier unit
@@ -448,10 +448,11 @@ kept as a test.
        merges all stray acknowledges of a cycle into one report, and
        sal_regs counts one event per source and cycle.
      - Low
-     - None yet. The error sources must pass a count per cycle to sal_regs,
-       or keep each event until it is reported.
-     - review3_stray_ack_same_cycle (make test, known issue). ERROR_COUNT
-       reads 1 with the overflow bit clear, against 3 and set.
+     - sal_tracker_ack passes the number of stray acknowledges of each
+       cycle, and sal_regs adds the counts of all error sources.
+     - review3_stray_ack_same_cycle (make test) passes, with ERROR_COUNT 3
+       and the overflow bit set. error_count_every_event sends a stray RACK
+       and WACK from every cluster in one cycle.
    * - DR27
      - C0 and C1 send a CR with no snoop outstanding in one cycle, and C1
        sends another in the next cycle. sal_snoop_engine reports one error
@@ -459,9 +460,11 @@ kept as a test.
        still waiting behind the report of C0, so one error is not counted.
        Unexpected CD and DVM snoop errors are merged the same way.
      - Low
-     - None yet. As DR26.
-     - review3_stray_cr_repeat (make test, known issue). ERROR_COUNT reads
-       2 against 3.
+     - sal_snoop_engine counts every unexpected CR, unexpected CD and DVM
+       snoop error in the cycle it arrives and passes the count to sal_regs,
+       so no event waits in a flag.
+     - review3_stray_cr_repeat (make test) passes, with ERROR_COUNT 3.
+       error_count_every_event repeats stray CR and CD from every cluster.
    * - DR28
      - C0 sends a DVM message that C2 answers 300 cycles later, and then a
        memory barrier. Tables 25 and 26 answer each barrier half only after

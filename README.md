@@ -153,8 +153,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Both mutant waivers used | M02 (a reset value that is overwritten before it is read) and M04 (the address of `SNP_DVM_COMPLETE`, which the cluster ignores) are waived. eqy could not prove M02, because its proof starts from any state. |
 | Coverage points not reached | Five of 1,298 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and two branches of a second victim waiting for placement in one bank. `doc/verification.rst` names the feature of each. |
 | CI run time | CI runs the test list twice (`make test` and `make coverage`), builds a testbench for each of the 31 mutant rows and runs the proofs, about 45 minutes in all on eight cores. On two cores it is expected to take well over twice as long. |
-| review3_stray_ack_same_cycle fails | Stray RACK and WACK pulses of one cycle are counted as one error, where section 8 of the interface specification counts each (design review DR26). |
-| review3_stray_cr_repeat fails | A stray CR, unexpected CD or DVM snoop error of a cluster whose earlier report still waits is merged with it and not counted (design review DR27). |
 | review3_barrier_after_dvm fails | A barrier is answered before an earlier DVM message of its port, which Tables 25 and 26 of the interface specification do not allow (design review DR28). |
 | review3_sync_before_r fails | A second DVM Sync taken before the R handshake of the first is accepted instead of refused with SLVERR (design review DR29). |
 | review3_sync_barrier_queued_write fails | A synchronization barrier does not wait for a posted write that has no memory write ID yet, because it waits in a memory port queue or in its tracker (design review DR30). |
