@@ -9,37 +9,38 @@ module sal_snoop_engine
     parameter int NUM_TRACKERS     = 64,
     parameter int SNOOPS_IN_FLIGHT = 8
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_enable,
-    input  logic            [NUM_CLUSTERS-1:0] i_in_domain,
-    output logic            [NUM_CLUSTERS-1:0] o_ac_valid,
-    input  logic            [NUM_CLUSTERS-1:0] i_ac_ready,
-    output sal_ac_t         [NUM_CLUSTERS-1:0] o_ac,
-    input  logic            [NUM_CLUSTERS-1:0] i_cr_valid,
-    output logic            [NUM_CLUSTERS-1:0] o_cr_ready,
-    input  sal_cr_t         [NUM_CLUSTERS-1:0] i_cr,
-    input  logic            [NUM_CLUSTERS-1:0] i_cd_valid,
-    output logic            [NUM_CLUSTERS-1:0] o_cd_ready,
-    input  sal_cd_t         [NUM_CLUSTERS-1:0] i_cd,
-    input  logic                               i_job_valid,
-    output logic                               o_job_ready,
-    input  sal_snoop_job_t                     i_job,
-    output logic                               o_done_valid,
-    output sal_snoop_done_t                    o_done,
-    output logic            [NUM_TRACKERS-1:0] o_data_pending,
-    input  logic                               i_dvm_job_valid,
-    output logic                               o_dvm_job_ready,
-    input  sal_dvm_job_t                       i_dvm_job,
-    output logic                               o_dvm_done_valid,
-    output sal_dvm_done_t                      o_dvm_done,
-    output logic            [NUM_CLUSTERS-1:0] o_dvm_complete_cr,
-    output logic            [NUM_CLUSTERS-1:0] o_data_valid,
-    input  logic            [NUM_CLUSTERS-1:0] i_data_ready,
-    output sal_snoop_data_t [NUM_CLUSTERS-1:0] o_data,
-    output logic            [NUM_CLUSTERS-1:0] o_cluster_idle,
-    output logic                               o_error_valid,
-    output sal_error_t                         o_error
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_enable,
+    input  logic            [     NUM_CLUSTERS-1:0] i_in_domain,
+    output logic            [     NUM_CLUSTERS-1:0] o_ac_valid,
+    input  logic            [     NUM_CLUSTERS-1:0] i_ac_ready,
+    output sal_ac_t         [     NUM_CLUSTERS-1:0] o_ac,
+    input  logic            [     NUM_CLUSTERS-1:0] i_cr_valid,
+    output logic            [     NUM_CLUSTERS-1:0] o_cr_ready,
+    input  sal_cr_t         [     NUM_CLUSTERS-1:0] i_cr,
+    input  logic            [     NUM_CLUSTERS-1:0] i_cd_valid,
+    output logic            [     NUM_CLUSTERS-1:0] o_cd_ready,
+    input  sal_cd_t         [     NUM_CLUSTERS-1:0] i_cd,
+    input  logic                                    i_job_valid,
+    output logic                                    o_job_ready,
+    input  sal_snoop_job_t                          i_job,
+    output logic                                    o_done_valid,
+    output sal_snoop_done_t                         o_done,
+    output logic            [     NUM_TRACKERS-1:0] o_data_pending,
+    input  logic                                    i_dvm_job_valid,
+    output logic                                    o_dvm_job_ready,
+    input  sal_dvm_job_t                            i_dvm_job,
+    output logic                                    o_dvm_done_valid,
+    output sal_dvm_done_t                           o_dvm_done,
+    output logic            [     NUM_CLUSTERS-1:0] o_dvm_complete_cr,
+    output logic            [     NUM_CLUSTERS-1:0] o_data_valid,
+    input  logic            [     NUM_CLUSTERS-1:0] i_data_ready,
+    output sal_snoop_data_t [     NUM_CLUSTERS-1:0] o_data,
+    output logic            [     NUM_CLUSTERS-1:0] o_cluster_idle,
+    output logic                                    o_error_valid,
+    output logic            [ERROR_COUNT_WIDTH-1:0] o_error_count,
+    output sal_error_t                              o_error
 );
 
   // ==========================================================================
@@ -466,19 +467,20 @@ module sal_snoop_engine
   // Collation per tracker
   // ==========================================================================
 
-  logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_r;
-  logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_nxt;
-  logic [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] data_pending_r;
-  logic [NUM_TRACKERS-1:0]                   data_seen_r;
-  logic [NUM_TRACKERS-1:0]                   pass_dirty_r;
-  logic [NUM_TRACKERS-1:0]                   dirty_dropped_r;
-  logic [NUM_TRACKERS-1:0]                   shared_r;
-  logic [NUM_TRACKERS-1:0]                   error_r;
-  logic [NUM_TRACKERS-1:0][CLUSTER_BITS-1:0] error_cluster_r;
-  logic [NUM_TRACKERS-1:0]                   done_ready_r;
-  logic [NUM_TRACKERS-1:0]                   done_grant;
-  logic [TRACKER_BITS-1:0]                   done_index;
-  logic                                      done_any;
+  logic              [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_r;
+  logic              [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] pending_nxt;
+  logic              [NUM_TRACKERS-1:0][NUM_CLUSTERS-1:0] data_pending_r;
+  logic              [NUM_TRACKERS-1:0]                   data_seen_r;
+  logic              [NUM_TRACKERS-1:0]                   pass_dirty_r;
+  logic              [NUM_TRACKERS-1:0]                   dirty_dropped_r;
+  logic              [NUM_TRACKERS-1:0]                   shared_r;
+  sal_snoop_errors_t [NUM_TRACKERS-1:0]                   error_count_r;
+  sal_snoop_errors_t [NUM_TRACKERS-1:0]                   error_count_nxt;
+  logic              [NUM_TRACKERS-1:0][CLUSTER_BITS-1:0] error_cluster_r;
+  logic              [NUM_TRACKERS-1:0]                   done_ready_r;
+  logic              [NUM_TRACKERS-1:0]                   done_grant;
+  logic              [TRACKER_BITS-1:0]                   done_index;
+  logic                                                   done_any;
 
   // A tracker is collated once every CR is in. CD beats still on their way
   // are tracked apart, and the table keeps the line until they have landed.
@@ -530,10 +532,11 @@ module sal_snoop_engine
       pass_dirty_r    <= '0;
       dirty_dropped_r <= '0;
       shared_r        <= '0;
-      error_r         <= '0;
+      error_count_r   <= '0;
       done_ready_r    <= '0;
     end else begin
-      pending_r <= pending_nxt;
+      pending_r     <= pending_nxt;
+      error_count_r <= error_count_nxt;
       for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
         if (job_accept && 32'(i_job.tracker) == tracker) begin
           claimed_r[tracker]       <= 1'b0;
@@ -541,7 +544,6 @@ module sal_snoop_engine
           pass_dirty_r[tracker]    <= 1'b0;
           dirty_dropped_r[tracker] <= 1'b0;
           shared_r[tracker]        <= 1'b0;
-          error_r[tracker]         <= 1'b0;
         end
         for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
           if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
@@ -559,9 +561,6 @@ module sal_snoop_engine
             if (i_cr[cluster].resp.is_shared) begin
               shared_r[tracker] <= 1'b1;
             end
-            if (i_cr[cluster].resp.error) begin
-              error_r[tracker] <= 1'b1;
-            end
           end
         end
 
@@ -577,6 +576,22 @@ module sal_snoop_engine
     end
   end
 
+  // Every response with Error counts, so the log count sees each of them
+  always_comb begin
+    error_count_nxt = error_count_r;
+    for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
+      if (job_accept && 32'(i_job.tracker) == tracker) begin
+        error_count_nxt[tracker] = '0;
+      end
+      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+        if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
+            32'(response_entry[cluster].id) == tracker && i_cr[cluster].resp.error) begin
+          error_count_nxt[tracker] = error_count_nxt[tracker] + 1'b1;
+        end
+      end
+    end
+  end
+
   // The first cluster to answer with Error is kept for the log, the lowest
   // one when several answer in the same cycle
   always_ff @(posedge i_clk) begin
@@ -587,7 +602,7 @@ module sal_snoop_engine
         for (int cluster = NUM_CLUSTERS - 1; cluster >= 0; cluster--) begin
           if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
               32'(response_entry[cluster].id) == tracker && i_cr[cluster].resp.error &&
-              !error_r[tracker]) begin
+              error_count_r[tracker] == '0) begin
             error_cluster_r[tracker] <= CLUSTER_BITS'(cluster);
           end
         end
@@ -617,7 +632,7 @@ module sal_snoop_engine
   assign o_done.pass_dirty_seen = pass_dirty_r[done_index];
   assign o_done.dirty_dropped   = dirty_dropped_r[done_index];
   assign o_done.shared_seen     = shared_r[done_index];
-  assign o_done.error_seen      = error_r[done_index];
+  assign o_done.error_count     = error_count_r[done_index];
   assign o_done.error_cluster   = PORT_WIDTH'(error_cluster_r[done_index]);
 
   // ==========================================================================
@@ -686,62 +701,47 @@ module sal_snoop_engine
   // Error reports
   // ==========================================================================
 
-  // Events wait in flags and go out one per cycle. A repeat of the same kind
-  // from the same cluster before its report merges with it. Line snoop errors
-  // are logged by their tracker, which knows the line and opcode, so only
-  // DVM snoop errors are logged here.
+  // Every event is counted in its own cycle, and the lowest kind and cluster
+  // goes to the log. Line snoop errors are logged by their tracker, which
+  // knows the line and opcode, so only DVM snoop errors are logged here.
   localparam sal_error_kind_e ERROR_KIND[ERROR_KINDS] = '{
       ERR_SNOOP_RESPONSE,
       ERR_UNEXPECTED_CR,
       ERR_UNEXPECTED_CD
   };
 
-  logic       [ERROR_KINDS-1:0][NUM_CLUSTERS-1:0] error_flag_r;
-  logic       [ERROR_KINDS-1:0][NUM_CLUSTERS-1:0] error_flag_nxt;
-  logic                                           error_pick_valid;
-  sal_error_t                                     error_pick;
+  logic       [      ERROR_KINDS-1:0][NUM_CLUSTERS-1:0] error_event;
+  logic       [ERROR_COUNT_WIDTH-1:0]                   error_count;
+  sal_error_t                                           error_pick;
+
+  assign error_event = {unexpected_cd, unexpected_cr, snoop_error};
 
   always_comb begin
-    logic [             1:0] pick_kind;
-    logic [CLUSTER_BITS-1:0] pick_cluster;
-    pick_kind        = 0;
-    pick_cluster     = 0;
-    error_pick_valid = 1'b0;
+    error_count = '0;
+    error_pick  = '0;
     for (int kind = ERROR_KINDS - 1; kind >= 0; kind--) begin
       for (int cluster = NUM_CLUSTERS - 1; cluster >= 0; cluster--) begin
-        if (error_flag_r[kind][cluster]) begin
-          error_pick_valid = 1'b1;
-          pick_kind        = 2'(kind);
-          pick_cluster     = CLUSTER_BITS'(cluster);
+        if (error_event[kind][cluster]) begin
+          error_count     = error_count + 1'b1;
+          error_pick.kind = ERROR_KIND[kind];
+          error_pick.port = PORT_WIDTH'(cluster);
         end
       end
     end
-
-    error_pick      = '0;
-    error_pick.kind = ERROR_KIND[pick_kind];
-    error_pick.port = PORT_WIDTH'(pick_cluster);
-
-    error_flag_nxt  = error_flag_r;
-    if (error_pick_valid) begin
-      error_flag_nxt[pick_kind][pick_cluster] = 1'b0;
-    end
-    error_flag_nxt[0] = error_flag_nxt[0] | snoop_error;
-    error_flag_nxt[1] = error_flag_nxt[1] | unexpected_cr;
-    error_flag_nxt[2] = error_flag_nxt[2] | unexpected_cd;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      error_flag_r  <= '0;
       o_error_valid <= 1'b0;
+      o_error_count <= '0;
     end else begin
-      error_flag_r  <= error_flag_nxt;
-      o_error_valid <= error_pick_valid;
+      o_error_valid <= error_event != '0;
+      o_error_count <= error_count;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (error_pick_valid) begin
+    if (error_event != '0) begin
       o_error <= error_pick;
     end
   end
@@ -756,6 +756,9 @@ module sal_snoop_engine
     else $fatal(1, "sal_snoop_engine: too many clusters or trackers");
     assert (SNOOPS_IN_FLIGHT >= 1 && QUEUE_DEPTH >= 2)
     else $fatal(1, "sal_snoop_engine: bad queue sizes");
+    assert (ERROR_KINDS * NUM_CLUSTERS < 2 ** ERROR_COUNT_WIDTH &&
+            NUM_CLUSTERS < 2 ** SNOOP_ERROR_WIDTH)
+    else $fatal(1, "sal_snoop_engine: error count too narrow");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

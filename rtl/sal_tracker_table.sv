@@ -86,11 +86,12 @@ module sal_tracker_table
     input  logic                [NUM_CLUSTERS-1:0] i_wack,
 
     // Status
-    output logic       [   NUM_PORTS-1:0][NUM_TRACKERS-1:0] o_port_pending,
-    output logic       [NUM_TRACKERS-1:0]                   o_posted_owed,
-    output logic       [NUM_CLUSTERS-1:0]                   o_cluster_busy,
-    output logic                                            o_error_valid,
-    output sal_error_t                                      o_error
+    output logic       [        NUM_PORTS-1:0][NUM_TRACKERS-1:0] o_port_pending,
+    output logic       [     NUM_TRACKERS-1:0]                   o_posted_owed,
+    output logic       [     NUM_CLUSTERS-1:0]                   o_cluster_busy,
+    output logic                                                 o_error_valid,
+    output logic       [ERROR_COUNT_WIDTH-1:0]                   o_error_count,
+    output sal_error_t                                           o_error
 );
 
   localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
@@ -522,18 +523,19 @@ module sal_tracker_table
   // B responses and acknowledges
   // ==========================================================================
 
-  logic       [   NUM_PORTS-1:0]                     b_sent;
-  logic       [   NUM_PORTS-1:0][ TRACKER_WIDTH-1:0] b_sent_tracker;
-  logic       [NUM_CLUSTERS-1:0]                     rack;
-  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_head;
-  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_tail;
-  logic       [NUM_CLUSTERS-1:0]                     wack;
-  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_head;
-  logic       [NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_tail;
-  logic                                              ack_error_valid;
-  sal_error_t                                        ack_error;
-  logic       [  PORT_WIDTH-1:0]                     b_pick_port;
-  sal_b_t                                            b_pick_response;
+  logic       [        NUM_PORTS-1:0]                     b_sent;
+  logic       [        NUM_PORTS-1:0][ TRACKER_WIDTH-1:0] b_sent_tracker;
+  logic       [     NUM_CLUSTERS-1:0]                     rack;
+  logic       [     NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_head;
+  logic       [     NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] rack_tail;
+  logic       [     NUM_CLUSTERS-1:0]                     wack;
+  logic       [     NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_head;
+  logic       [     NUM_CLUSTERS-1:0][SEQUENCE_WIDTH-1:0] wack_tail;
+  logic                                                   ack_error_valid;
+  logic       [ERROR_COUNT_WIDTH-1:0]                     ack_error_count;
+  sal_error_t                                             ack_error;
+  logic       [       PORT_WIDTH-1:0]                     b_pick_port;
+  sal_b_t                                                 b_pick_response;
 
   always_comb begin
     b_pick_port     = '0;
@@ -575,6 +577,7 @@ module sal_tracker_table
       .o_wack           (wack),
       .o_wack_head      (wack_head),
       .o_error_valid    (ack_error_valid),
+      .o_error_count    (ack_error_count),
       .o_error          (ack_error)
   );
 
@@ -583,18 +586,21 @@ module sal_tracker_table
   // ==========================================================================
 
   // Snoop, memory read and waited-write errors are logged with the line and
-  // opcode of the tracker, one per cycle, behind stray acknowledges
-  logic            [NUM_TRACKERS-1:0]                 error_report;
-  sal_error_kind_e [NUM_TRACKERS-1:0]                 error_kind;
-  logic            [NUM_TRACKERS-1:0][PORT_WIDTH-1:0] error_port;
-  logic            [NUM_TRACKERS-1:0]                 report_lowest;
-  logic            [NUM_TRACKERS-1:0]                 report_grant;
-  logic                                               report_take;
-  sal_error_t                                         tracker_error;
+  // opcode of the tracker, one per cycle. They are counted beside stray
+  // acknowledges, which take the log first.
+  logic              [NUM_TRACKERS-1:0]                        error_report;
+  sal_error_kind_e   [NUM_TRACKERS-1:0]                        error_kind;
+  logic              [NUM_TRACKERS-1:0][       PORT_WIDTH-1:0] error_port;
+  logic              [NUM_TRACKERS-1:0][SNOOP_ERROR_WIDTH-1:0] error_count;
+  sal_snoop_errors_t                                           tracker_error_count;
+  logic              [NUM_TRACKERS-1:0]                        report_lowest;
+  logic              [NUM_TRACKERS-1:0]                        report_grant;
+  logic                                                        report_take;
+  sal_error_t                                                  tracker_error;
 
   assign report_lowest = error_report & (~error_report + 1'b1);
 
-  assign report_take   = error_report != '0 && !ack_error_valid;
+  assign report_take   = error_report != '0;
   assign report_grant  = report_take ? report_lowest : '0;
 
   always_comb begin
@@ -602,14 +608,17 @@ module sal_tracker_table
     logic [    $bits(sal_opcode_e)-1:0] opcode;
     logic [        LINE_ADDR_WIDTH-1:0] line;
 
-    kind               = '0;
-    tracker_error.port = '0;
-    opcode             = '0;
-    line               = '0;
+    kind                = '0;
+    tracker_error.port  = '0;
+    tracker_error_count = '0;
+    opcode              = '0;
+    line                = '0;
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
       kind = kind | (error_kind[entry] & {$bits(sal_error_kind_e) {report_lowest[entry]}});
       tracker_error.port = tracker_error.port |
                            (error_port[entry] & {PORT_WIDTH{report_lowest[entry]}});
+      tracker_error_count = tracker_error_count |
+                            (error_count[entry] & {SNOOP_ERROR_WIDTH{report_lowest[entry]}});
       opcode = opcode | (info[entry].opcode & {$bits(sal_opcode_e) {report_lowest[entry]}});
       line = line | (info[entry].line & {LINE_ADDR_WIDTH{report_lowest[entry]}});
     end
@@ -621,8 +630,11 @@ module sal_tracker_table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_error_valid <= 1'b0;
+      o_error_count <= '0;
     end else begin
       o_error_valid <= ack_error_valid || report_take;
+      o_error_count <= ack_error_count +
+          (report_take ? ERROR_COUNT_WIDTH'(tracker_error_count) : '0);
     end
   end
 
@@ -862,7 +874,7 @@ module sal_tracker_table
         .i_snoop_data_seen       (i_snoop_done.data_seen),
         .i_snoop_pass_dirty      (i_snoop_done.pass_dirty_seen),
         .i_snoop_dirty_dropped   (i_snoop_done.dirty_dropped),
-        .i_snoop_error           (i_snoop_done.error_seen),
+        .i_snoop_error_count     (i_snoop_done.error_count),
         .i_snoop_error_cluster   (i_snoop_done.error_cluster),
         .i_snoop_data_pending    (i_snoop_data_pending[entry]),
         .i_mem_pick              (mem_pick_entry),
@@ -901,7 +913,8 @@ module sal_tracker_table
         .o_stream_error          (stream_error[entry]),
         .o_error_report          (error_report[entry]),
         .o_error_kind            (error_kind[entry]),
-        .o_error_port            (error_port[entry])
+        .o_error_port            (error_port[entry]),
+        .o_error_count           (error_count[entry])
     );
   end
 
@@ -934,6 +947,11 @@ module sal_tracker_table
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (2 * NUM_CLUSTERS + 2 ** SNOOP_ERROR_WIDTH - 1 < 2 ** ERROR_COUNT_WIDTH)
+    else $fatal(1, "sal_tracker_table: error count too narrow");
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stream_valid && !i_stream_ready |=> o_stream_valid && $stable(
       o_stream
