@@ -12,6 +12,7 @@ module sal_regs_gate_tb;
   localparam int PORTS = 7;
   localparam int ERROR_SOURCES = 6;
   localparam int ERROR_WIDTH = 52;
+  localparam int ERROR_COUNT_WIDTH = 4;
   localparam int RESET_CYCLES = 4;
   localparam int KNOWN_CYCLES = 16;
 
@@ -67,6 +68,7 @@ module sal_regs_gate_tb;
       .i_cluster_snoop_idle  ({CLUSTERS{1'b1}}),
       .i_cluster_mbd_busy    ({CLUSTERS{1'b0}}),
       .i_error_valid         (error_valid),
+      .i_error_count         ({ERROR_SOURCES * ERROR_COUNT_WIDTH{1'b0}}),
       .i_error               (error)
   );
 
