@@ -835,3 +835,48 @@ Table 12 gives the change and the step of the counterexample.
    * - M30
      - ``drain_beat_r`` advances by two beats instead of one
      - Fails at step 3
+
+8 Stress settings
+=================
+
+Every test takes the command-line settings of Table 13 on top of its own. A
+setting only makes the traffic harder than the test asks for, and it takes
+effect at each reset release. Without any setting a test runs exactly as
+listed. The settings serve seed sweeps outside CI. The tests
+``stress_mixed_stalled``, ``stress_victim_mixed`` and ``stress_reset_mixed``
+in the test list set the same conditions from their own code.
+
+.. list-table:: Table 13. Stress settings
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Effect
+   * - ``+STALL=p``
+     - Caps every VALID and READY percentage of the requesters, the snoop
+       channels and memory at ``p``
+   * - ``+W_STALL=p``
+     - Stalls the W channel of the requesters and of memory
+   * - ``+SNOOP_DELAY_MAX=n``
+     - Snoop answers take up to ``n`` cycles
+   * - ``+ACK_DELAY_MAX=n``
+     - RACK and WACK come up to ``n`` cycles late
+   * - ``+W_EARLY=p``
+     - Share of writes whose W data is sent before their AW
+   * - ``+CLEAN_DATA=p``
+     - How often a clean snoop answer carries data
+   * - ``+LINES=n``
+     - Keeps only the first ``n`` lines of each random line set
+   * - ``+ONE_SET``
+     - Moves every random coherent line into one filter set, so that
+       allocations make victims
+   * - ``+MEM_SLOW``
+     - 120-cycle memory reads
+   * - ``+MEM_WRITE_LATENCY=n``
+     - Memory B up to ``n`` cycles after the last W beat
+   * - ``+MEM_INTERLEAVE``
+     - Read beats of different IDs interleaved
+   * - ``+MEM_AW_WAITS_FOR_W``
+     - AWREADY held low until the write's W data has arrived
+   * - ``+MEM_B_REORDER``
+     - B returned out of order across write IDs
