@@ -128,26 +128,28 @@ Synthesis runs the OpenROAD flow on ASAP7 at 425 MHz, timing data pins only
 before placement at the slow corner. The table below gives the cells per unit
 and the worst setup slack at both sizes. The layout size has 16 trackers and
 a 4,096-entry filter, and every unit must stay below 40,000 cells there so
-that the layout can run unit by unit. The full-size figures come from the
-design before the last memory port change (W beats that no longer wait for
-AWREADY), which adds under 400 cells per port at layout size. The ingress
-figures at both sizes come from the design before its hold register for the
-AW of a pair (rule R7). It was not synthesized and is estimated to add about
-1,500 cells, 476 flops with their load and slot multiplexers.
+that the layout can run unit by unit. The layout-size column comes from the
+present design. The full-size column comes from an earlier design, before the
+memory port stopped holding W beats for AWREADY, before the ingress hold
+register for the AW of a pair (rule R7), and before the barrier and error
+count changes of design review DR26 to DR30, and the full size was not
+synthesized again. At layout size the total went from 153,753 to 159,286
+cells with these changes. Units whose RTL is unchanged differ by a few
+hundred cells between runs of the flow.
 
 | Unit | Layout size | Full size |
 |---|---|---|
-| sal_tracker_table | 34,932 | 163,326 |
-| sal_data_buffer | 37,976 | 70,004 |
-| sal_ingress | 19,029 | 19,013 |
-| sal_mem_port, two instances | 21,816 | 23,913 |
-| sal_snoop_engine | 17,244 | 24,026 |
-| sal_snoop_filter | 13,845 | 21,702 |
-| sal_mbd | 7,684 | 10,180 |
-| sal_regs | 1,219 | 1,357 |
-| Top-level glue | 8 | 8 |
-| Total | 153,753 | 333,529 |
-| Worst setup slack before placement | +430.1 ps | +340.0 ps |
+| sal_tracker_table | 35,980 | 163,326 |
+| sal_data_buffer | 38,407 | 70,004 |
+| sal_ingress | 20,607 | 19,013 |
+| sal_mem_port, two instances | 21,483 | 23,913 |
+| sal_snoop_engine | 18,475 | 24,026 |
+| sal_snoop_filter | 14,021 | 21,702 |
+| sal_mbd | 8,907 | 10,180 |
+| sal_regs | 1,397 | 1,357 |
+| Top-level glue | 9 | 8 |
+| Total | 159,286 | 333,529 |
+| Worst setup slack before placement | +456.9 ps | +340.0 ps |
 
 At full size the worst path runs from the snoop engine into the read strobe
 register of a line buffer bank, and the shortest clock period is 2,013 ps
@@ -155,7 +157,7 @@ against 2,353 ps.
 
 ### Layout
 
-The whole block has about 154,000 cells at layout size, far above the 40,000
+The whole block has about 159,000 cells at layout size, far above the 40,000
 cells at which a layout is split, so `make pnr` lays the design out unit by
 unit. Every unit is built with the stock OpenROAD flow on ASAP7 from
 `syn/config.mk` and `syn/constraint.sdc`, with the parameters that the top
