@@ -116,7 +116,7 @@ Table 1 lists the faults found in the first review.
      - The line buffer uses register-file macros at layout size too. make
        synth reports cells per unit, and above 40,000 cells make pnr runs
        unit by unit from one config and SDC.
-     - make synth SIZE=layout gives 153,753 cells with every unit below
+     - make synth SIZE=layout gives 159,286 cells with every unit below
        40,000, and make pnr lays the units out one at a time.
    * - DR11
      - A ReadOnce of beat 3 from a UniqueDirty holder receives CD beats 0 to
