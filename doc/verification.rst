@@ -642,10 +642,9 @@ Table 8 gives the port events of ``event_cg``.
 -----------
 
 Table 9 gives the figures of the last run of ``make coverage``, made on the
-design at full size with all 76 runs of the test list passing and the
-exclusions of Table 6 applied. It took 664 s with ``JOBS=3`` on a shared
-eight-core machine under a load of 10 to 13, of which 477 s was the
-testbench build. All 139 cover points were hit.
+design at full size in a CI run of the 100 runs of the test list, all passing
+but the known issue ``held_port_wait``, with the exclusions of Table 6
+applied. All 139 cover points were hit.
 
 .. list-table:: Table 9. Line and branch coverage per file
    :header-rows: 1
@@ -661,11 +660,11 @@ testbench build. All 139 cover points were hit.
      - 12 of 12
      - 48 of 48
    * - ``sal_ingress.sv``
-     - 68 of 68
-     - 40 of 40
+     - 56 of 56
+     - 38 of 38
    * - ``sal_mbd.sv``
-     - 40 of 40
-     - 49 of 50
+     - 52 of 52
+     - 57 of 58
    * - ``sal_mbd_dvm.sv``
      - 36 of 36
      - 62 of 62
@@ -679,13 +678,13 @@ testbench build. All 139 cover points were hit.
      - 19 of 19
      - 24 of 24
    * - ``sal_snoop_engine.sv``
-     - 36 of 37
+     - 39 of 40
      - 78 of 78
    * - ``sal_snoop_filter_bank.sv``
      - 41 of 41
      - 66 of 66
    * - ``sal_tracker_ack.sv``
-     - 6 of 6
+     - 8 of 8
      - 18 of 18
    * - ``sal_tracker_alloc.sv``
      - 27 of 27
@@ -694,23 +693,23 @@ testbench build. All 139 cover points were hit.
      - 22 of 22
      - 122 of 122
    * - ``sal_tracker_issue.sv``
-     - 24 of 24
+     - 35 of 35
      - 32 of 32
    * - ``sal_tracker_pick.sv``
      - 3 of 3
      - 2 of 2
    * - ``sal_tracker_place.sv``
      - 21 of 21
-     - 16 of 18
+     - 18 of 18
    * - ``sal_tracker_table.sv``
-     - 41 of 41
-     - 54 of 54
+     - 47 of 47
+     - 44 of 44
    * - ``common/``, six files
      - 23 of 23
      - 44 of 44
    * - Total
-     - 512 of 514 (99.6%)
-     - 781 of 784 (99.6%)
+     - 534 of 536 (99.6%)
+     - 779 of 780 (99.9%)
 
 ``sal_home_node.sv``, ``sal_snoop_filter.sv`` and the packages hold no
 statement blocks of their own and do not appear. Table 10 lists the points
@@ -737,10 +736,6 @@ that no test reaches, with the feature each belongs to.
      - A snoop job that reaches the engine with no target left, as when its
        only target leaves the domain between the decision and the issue
        (interface specification, section 10.3).
-   * - ``sal_tracker_place.sv``, second victim slot, two branches
-     - A second filter victim of one bank that arrives while the first still
-       waits for its place. ``victim_burst_one_bank`` makes victims back to
-       back in both banks and reaches the pop-and-push case only.
 
 7 Mutant equivalence proofs
 ===========================

@@ -117,7 +117,7 @@ names the make target and the test that measured it.
 | Seven ports on eight lines, slowest request | 442 cycles | 2,000 cycles | `make test`, hammer |
 | I/O requests held by the per-line limit with clusters joining the line, slowest request | 872 cycles | 2,000 cycles | `make test`, hammer_held_io |
 | Seven ports on eight lines, slowest request, broadcast mode | 606 cycles | reported | `make test`, hammer_broadcast |
-| RTL lines and branches covered, 6 points excluded | 99.6% (516 of 518), 99.6% (767 of 770) | 90% | `make coverage` |
+| RTL lines and branches covered, 6 points excluded | 99.6% (534 of 536), 99.9% (779 of 780) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 3 proved equivalent, 2 waived of 31 | every row | `make mutants` |
 | Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 535 s (under load) | every property | `make formal` |
@@ -204,5 +204,5 @@ Each line is a miss or a gap that is known and not yet closed.
 | One-way filter in the proofs | The victim tasks use `SF_WAYS` 1, which the simulation check of the filter bank rejects. The proofs read the design with `SYNTHESIS` defined, which leaves the check out. |
 | Second Sync boundary not exact | sal_mbd decides on a second DVM Sync of a cluster when the Sync reaches it, at least 3 cycles after its AR handshake. A Sync sent up to 2 cycles before the CR of the first Sync's DVM Complete snoop, or 1 cycle before the first Sync's R handshake, is accepted where section 4.8 of the interface specification refuses it. |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
-| Coverage points not reached | Five of 1,298 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and two branches of a second victim waiting for placement in one bank. `doc/verification.rst` names the feature of each. |
+| Coverage points not reached | Three of 1,316 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, and a snoop job with no target left. `doc/verification.rst` names the feature of each. |
 | CI run time | CI runs the test list twice (`make test` and `make coverage`), builds a testbench for each of the 27 mutant rows that name a test, proves three rows equivalent and runs the proofs, about 45 minutes in all on eight cores. On two cores it is expected to take well over twice as long. |
