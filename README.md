@@ -120,7 +120,7 @@ names the make target and the test that measured it.
 | RTL lines and branches covered, 6 points excluded | 99.6% (534 of 536), 99.9% (779 of 780) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 3 proved equivalent, 2 waived of 31 | every row | `make mutants` |
-| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 535 s (under load) | every property | `make formal` |
+| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 403 s | every property | `make formal` |
 | Message model, states and run time | 6,611,500, 198 s (under load) | 300 s | `make model` |
 | Pipeline model, states and run time | 2,021,877, 100 s (under load) | 300 s | `make model` |
 
@@ -179,13 +179,16 @@ every control output known and idle after reset.
 The table below gives the result of each unit after the final report. Cells
 count every placed instance but fill and tap cells, area is their total in
 µm² and utilization is that area over the core area. Slack is in ps. Run
-time is the sum of the flow's stages on three cores of a shared machine.
+time is the sum of the flow's stages on two or three cores of a shared
+machine. sal_mem_port and sal_snoop_filter were laid out before the barrier,
+error count and ingress changes, none of which touched their RTL.
 
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| sal_regs | 1,597 | 183 | 47.9% | +1,211.0 | +16.9 | +1,581.1 | +48.3 | 0 | 6 min | `make pnr UNIT=sal_regs` |
-| sal_mbd | 7,885 | 1,235 | 41.8% | +1,121.6 | +18.1 | +1,516.5 | +47.5 | 0 | 37 min | `make pnr UNIT=sal_mbd` |
+| sal_regs | 1,703 | 196 | 47.3% | +1,121.3 | +24.9 | +1,545.8 | +46.2 | 0 | 6 min | `make pnr UNIT=sal_regs` |
+| sal_mbd | 9,233 | 1,380 | 42.1% | +973.3 | +25.1 | +1,448.7 | +46.9 | 0 | 34 min | `make pnr UNIT=sal_mbd` |
 | sal_mem_port | 11,485 | 1,591 | 42.7% | +784.7 | +22.6 | +1,342.0 | +48.4 | 0 | 54 min | `make pnr UNIT=sal_mem_port` |
+| sal_snoop_filter | 16,710 | 13,137 | 40.8% | +419.2 | +101.8 | +1,063.7 | +9.0 | 0 | 62 min | `make pnr UNIT=sal_snoop_filter` |
 
 ## Known issues
 
@@ -193,7 +196,7 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | sal_regs, sal_mbd and sal_mem_port pass `make pnr`. The layouts of sal_snoop_filter, sal_snoop_engine, sal_ingress, sal_tracker_table and sal_data_buffer have not finished, so the block has not yet passed. |
+| Layout incomplete | sal_regs, sal_mbd, sal_mem_port and sal_snoop_filter pass `make pnr` on the present design. The layouts of sal_snoop_engine and sal_ingress had not finished and those of sal_tracker_table and sal_data_buffer had not started, so the block has not yet passed. |
 | No gate-level test of the whole block | The synthesized netlist of the top level has not been simulated. The testbench is built for Verilator and has not been run in Icarus, so only the routed netlists of sal_regs and sal_mbd are simulated from X through reset. |
 | Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. The second of an AR and an AW taken in one cycle counts as handshaken only when it leaves the hold register (rule R7), so its wait there is outside the bound too (design review DR25). |
 | held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
