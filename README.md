@@ -208,4 +208,4 @@ Each line is a miss or a gap that is known and not yet closed.
 | Second Sync boundary not exact | sal_mbd decides on a second DVM Sync of a cluster when the Sync reaches it, at least 3 cycles after its AR handshake. A Sync sent up to 2 cycles before the CR of the first Sync's DVM Complete snoop, or 1 cycle before the first Sync's R handshake, is accepted where section 4.8 of the interface specification refuses it. |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
 | Coverage points not reached | Three of 1,316 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, and a snoop job with no target left. `doc/verification.rst` names the feature of each. |
-| CI run time | CI runs the test list twice (`make test` and `make coverage`), builds a testbench for each of the 27 mutant rows that name a test, proves three rows equivalent and runs the proofs, about 45 minutes in all on eight cores. On two cores it is expected to take well over twice as long. |
+| CI run time | CI runs the test list twice (`make test` and `make coverage`), builds a testbench for each of the 26 mutant rows that name a test, proves three rows equivalent from reset and runs the proofs. `.ci/run` took 42 minutes on eight cores shared with two layouts. On two cores it is expected to take well over twice as long. |
