@@ -11,7 +11,6 @@ const
   RESERVED        : 2;
   VICTIM_ONLY     : 1;
   LINE_COUNT      : 3;
-  STREAM_COUNT    : 2;
   PORT_COUNT      : 2;
   INGRESS_SLOTS   : 2;
   CLAIM_SLOTS     : 2;
@@ -26,7 +25,7 @@ const
   CLOSE_SET_FOR_VICTIM    : true;
   VICTIM_AHEAD_OF_IDLE    : true;
   VICTIM_BEHIND_STARTED   : true;
-  ADMIT_IN_LINE_ORDER     : true;
+  HOLD_OVER_LINE_LIMIT    : true;
   ONE_REQUEST_PER_PORT    : true;
 
 -- ============================================================================
@@ -36,7 +35,6 @@ const
 type
   Tracker      : scalarset(TRACKER_COUNT);
   Line         : scalarset(LINE_COUNT);
-  Stream       : scalarset(STREAM_COUNT);
   Port         : scalarset(PORT_COUNT);
   Rank         : 0..TRACKER_COUNT - 1;
   TrackerCount : 0..TRACKER_COUNT;
@@ -69,7 +67,6 @@ type
   Request : record
     kind   : Kind;
     line   : Line;
-    stream : Stream;
     port   : Port;
   end;
 
@@ -77,7 +74,7 @@ type
     valid    : boolean;
     kind     : Kind;
     line     : Line;
-    stream   : Stream;
+    port     : Port;
     phase    : Phase;
     rank     : Rank;
     has_next : boolean;
@@ -196,11 +193,15 @@ begin
   return exists i : IngressIndex do i < ingress_count & ingress[i].port = port endexists;
 end;
 
--- Section 5.2: a request waits while an older one of its line is still there
-function older_on_line(position : IngressIndex) : boolean;
+-- Rule R6 with a limit of one, applied to every port but to writebacks,
+-- which I/O ports never send. A cluster never sends a second request to a
+-- line (requester rule 2), so the hold changes nothing for it.
+function port_on_line(var table : TrackerTable; request : Request) : boolean;
 begin
-  return exists i : IngressIndex do
-           i < position & ingress[i].line = ingress[position].line
+  return request.kind != WRITEBACK
+       & exists t : Tracker do
+           table[t].valid & table[t].kind != VICTIM & table[t].kind != WRITEBACK
+           & table[t].port = request.port & table[t].line = request.line
          endexists;
 end;
 
@@ -246,7 +247,7 @@ begin
   trackers[t].valid := false;
   undefine trackers[t].kind;
   undefine trackers[t].line;
-  undefine trackers[t].stream;
+  undefine trackers[t].port;
   undefine trackers[t].phase;
   undefine trackers[t].rank;
   trackers[t].has_next := false;
@@ -380,7 +381,7 @@ begin
       tail  := u;
     endif;
     if trackers[u].valid & request.kind != WRITEBACK & trackers[u].kind != WRITEBACK
-       & trackers[u].kind != VICTIM & trackers[u].stream = request.stream
+       & trackers[u].kind != VICTIM & trackers[u].port = request.port
        & (!has_pred | trackers[u].rank > trackers[pred].rank) then
       has_pred := true;
       pred     := u;
@@ -391,7 +392,7 @@ begin
   trackers[t].kind     := request.kind;
   trackers[t].line     := request.line;
   if request.kind != WRITEBACK then
-    trackers[t].stream := request.stream;
+    trackers[t].port := request.port;
   endif;
   trackers[t].rank     := valid_count(trackers) - 1;
   trackers[t].has_next := false;
@@ -579,16 +580,18 @@ begin
     waiting := false;
     for i : IngressIndex do
       if i < ingress_count & chosen = ingress_count then
-        switch ingress[i].kind
-        case WRITEBACK:
-          admissible := free > VICTIM_ONLY
-                      & (!CAP_WRITEBACKS | !waiting | writeback_count(old) < WRITEBACK_LIMIT);
-        else
-          admissible := free > RESERVED;
-          waiting    := true;
-        endswitch;
-        if ADMIT_IN_LINE_ORDER & older_on_line(i) then
+        -- a held request keeps no place and goes to the tail once released
+        if HOLD_OVER_LINE_LIMIT & port_on_line(old, ingress[i]) then
           admissible := false;
+        else
+          switch ingress[i].kind
+          case WRITEBACK:
+            admissible := free > VICTIM_ONLY
+                        & (!CAP_WRITEBACKS | !waiting | writeback_count(old) < WRITEBACK_LIMIT);
+          else
+            admissible := free > RESERVED;
+            waiting    := true;
+          endswitch;
         endif;
         if admissible then
           chosen := i;
@@ -597,9 +600,6 @@ begin
     endfor;
 
     if chosen < ingress_count then
-      if older_on_line(chosen) then
-        error "a request passed an older one of its line at the ingress";
-      endif;
       admit(ingress[chosen]);
       for i : IngressIndex do
         if i >= chosen & i + 1 < ingress_count then
@@ -670,7 +670,7 @@ ruleset alternative : boolean do
   end;
 endruleset;
 
-ruleset kind : Kind; line : Line; stream : Stream; port : Port do
+ruleset kind : Kind; line : Line; port : Port do
   rule "request arrives"
     ingress_count < INGRESS_SLOTS & kind != VICTIM
     & !(ONE_REQUEST_PER_PORT & port_waiting(port))
@@ -679,9 +679,6 @@ ruleset kind : Kind; line : Line; stream : Stream; port : Port do
     ingress[ingress_count].kind := kind;
     ingress[ingress_count].line := line;
     ingress[ingress_count].port := port;
-    if kind != WRITEBACK then
-      ingress[ingress_count].stream := stream;
-    endif;
     ingress_count := ingress_count + 1;
   end;
 endruleset;
@@ -719,6 +716,16 @@ invariant "one active tracker per line"
     endforall
   endforall;
 
+invariant "a port has one request in a line queue"
+  forall t : Tracker do
+    forall u : Tracker do
+      t != u & trackers[t].valid & trackers[u].valid
+      & trackers[t].kind != VICTIM & trackers[u].kind != VICTIM
+      & trackers[t].kind != WRITEBACK & trackers[u].kind != WRITEBACK
+      -> trackers[t].port != trackers[u].port | trackers[t].line != trackers[u].line
+    endforall
+  endforall;
+
 invariant "one line is served in admission order"
   forall t : Tracker do
     forall u : Tracker do
@@ -735,7 +742,7 @@ invariant "same-ID responses in request order"
       t != u & has_responded(trackers[u]) & trackers[t].valid
       & trackers[t].kind != VICTIM & trackers[u].kind != VICTIM
       & trackers[t].kind != WRITEBACK & trackers[u].kind != WRITEBACK
-      & trackers[t].stream = trackers[u].stream & trackers[t].rank < trackers[u].rank
+      & trackers[t].port = trackers[u].port & trackers[t].rank < trackers[u].rank
       -> has_responded(trackers[t])
     endforall
   endforall;
