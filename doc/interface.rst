@@ -826,8 +826,9 @@ testbench models obey them and check them on their traffic.
    len 0. The block does not check this rule.
 8. **Barriers.** A requester sends a barrier on both AR and AW and issues no
    further request until both halves have been answered (AMBA ACE Protocol
-   Chapter 1, section C1.6.2). It has at most one barrier outstanding per
-   channel.
+   Chapter 1, section C1.6.2), except that a cluster may send DVM Complete
+   while its barrier is outstanding. It has at most one barrier outstanding
+   per channel.
 9. **DVM.** A cluster has at most one DVM Sync outstanding, counted until its
    CR to the DVM Complete snoop. A cluster that receives ``SNP_DVM_SYNC``
    sends DVM Complete on its AR once the operations the Sync covers are done.
@@ -1267,8 +1268,9 @@ responses like any other.
        issued before it have sent their responses.
    * - Synchronization barrier
      - As a memory barrier, and each half also waits for the memory B of
-       the posted writes outstanding in the block when those requests have
-       responded.
+       every posted write owed by the requests that the port issued before
+       it. Posted writes of other ports and of filter victims are not waited
+       for.
    * - DVM message
      - Sent as ``SNP_DVM_MESSAGE`` to the others. One dataless R beat follows
        once all CRs are in.
@@ -1288,9 +1290,16 @@ snoop follow without waiting.
 
 A Sync stops counting against its originator at the CR handshake of its
 ``SNP_DVM_COMPLETE`` snoop, whatever other DVM snoops are still outstanding,
-or at the R handshake of the Sync if that comes later. A new Sync from that
-cluster whose AR handshake is in the same cycle as the later of the two or
-after it is accepted. One that arrives earlier gets SLVERR as a second
+or at the R handshake of the Sync if that comes later. Call that cycle ``E``.
+A new Sync from that cluster whose AR handshake is at ``E`` or later is
+accepted. sal_mbd decides on the new Sync when it arrives there, between 3
+and ``t_A`` cycles after its handshake (section 6.2), so a Sync handshaken
+shortly before ``E`` may be accepted or refused, and the outcome is free. The
+window is the ``t_A - 1`` cycles before ``E`` when ``E`` is the CR handshake
+and the ``t_A - 2`` cycles before ``E`` when it is the R handshake, which is
+11 and 10 cycles at full size. With no other request at the ingress the
+window shrinks to the 2 cycles before the CR handshake and the 1 cycle before
+the R handshake. A Sync handshaken before the window gets SLVERR as a second
 outstanding Sync (Table 29).
 
 4.9 Filter victims
@@ -1318,14 +1327,25 @@ gives.
 5.2 Admission order
 -------------------
 
-Requests to one line are admitted in the order of their handshakes at the
-requester ports, across all ports and both channels. A request waits at the
-ingress while an older request to its line is still there, so a request held
-by rule R6 keeps its place. The order of requests to one line handshaken in
-the same cycle is free. Requests to different lines are admitted oldest first
-among those that can go. A request waiting for a tracker, or held by rule R6,
-lets younger requests to other lines pass, and a writeback may pass an older
-request that waits for a tracker, within rule R4.
+Requests are admitted from the address registers of the ports one per cycle,
+oldest handshake first among those that can go, and each joins the tail of
+its line queue. No request waits at the ingress for line order. A request
+that waits for a tracker or is held by rule R6 lets younger requests pass,
+including requests to its own line, and a writeback may pass an older request
+that waits for a tracker, within rule R4. A held request keeps no place in the
+line order. Once its own port's request on the line releases the line, it is
+admitted at the tail of the line queue like a new arrival.
+
+The order of two requests to one line is therefore as follows:
+
+- A request admitted before the other was handshaken is served first.
+- Requests of one port are served in the order of their handshakes, because
+  the port holds one address request at a time (rule R7). Of an AR and an AW
+  handshaken in the same cycle, the AR is served first.
+- Requests of different ports that were at the ingress together are served
+  in either order.
+
+Same-ID order (section 5.3) is not changed by these rules.
 
 5.3 Same-ID order
 -----------------
@@ -1369,7 +1389,13 @@ resource.
      - Outcome
    * - Two requests to one line
      - The later one does nothing visible until the earlier one releases the
-       line, then sees its effect.
+       line, then sees its effect. Which one is later follows section 5.2.
+   * - Request held by rule R6 and requests of other ports to its line
+     - The others are admitted while it is held and are served before it. It
+       is admitted at the tail of the line queue once its own port's request
+       on the line releases the line.
+   * - Requests of one port to one line
+     - Served in the order of their handshakes
    * - Filter victim and a request on its line, the line's active request
        already started
      - The victim is placed directly behind the active request and is served
@@ -1393,10 +1419,22 @@ resource.
      - Free. One that waits for a B or a free ID does not hold the other.
    * - Barrier and earlier requests of the port
      - Each half is answered after all earlier requests have sent their
-       responses. A synchronization barrier also waits for the B of all
-       posted writes outstanding then.
+       responses. A synchronization barrier also waits for the B of the
+       posted writes owed by those requests.
    * - Barrier and requests of other ports
      - Free. A barrier orders only the requests of its port.
+   * - Synchronization barrier and posted writes of other ports or of filter
+       victims
+     - Free. The barrier does not wait for them.
+   * - Barrier or DVM request and barrier or DVM requests of other ports
+     - Free. A request of one port waits only for earlier barrier and DVM
+       requests of its own port.
+   * - DVM Complete and a barrier of its own cluster
+     - The DVM Complete is taken and answered while the barrier waits
+       (requester rule 8).
+   * - Second Sync of a cluster near the end of its first Sync
+     - Section 4.8 gives the cycles in which it is accepted, refused, or
+       either.
    * - DVM Sync and a cluster that drains
      - The cluster stays in the domain until it has answered what it was
        sent, and its Drained bit stays 0 while a Sync waits for its DVM
@@ -1447,10 +1485,11 @@ writeback stream would keep all other requests out.
 **Rule R6.** An I/O port may have at most ``IO_LINE_LIMIT`` requests in the
 queue of one line. A request counts from its admission until it releases the
 line (Table 18), so an I/O write stops counting once its memory write has been
-taken. A request over the limit waits at the ingress until the port's earlier
-request on the line releases it, and it keeps its place in the line order
-(section 5.2). Without the limit, I/O requests could fill all normal trackers
-on one hot line.
+taken. A request over the limit is refused at admission and waits in its
+port's address register. It keeps no place in the line order while it waits.
+Once its own port's request on the line releases the line, it is admitted at
+the tail of the line queue like a new arrival (section 5.2). Without the
+limit, I/O requests could fill all normal trackers on one hot line.
 
 **Rule R7.** Each requester port holds at most one address request in its
 address register at the ingress. AR and AW READY of a port are driven from
@@ -1459,84 +1498,128 @@ low from a handshake until every request taken in it has been admitted or
 passed to the barrier and DVM unit. A refused request is admitted like any
 other and takes a tracker for its error response, so it releases the port too.
 When an AR and an AW are handshaken in the same cycle, the AR enters the
-address register and the AW waits in a second register until the AR has left.
-For line order (section 5.2), for barriers (Table 25) and for the bound of
-section 6.2, the AW counts as handshaken in the cycle in which it enters the
-address register. AW READY is also low while four accepted writes of the port
-still wait for W beats, so an accepted write never waits for room to route its
-W data. Without this rule, requests accepted behind a request held by rule R6
-would add its wait to their own.
+address register and the AW waits in a second register (the hold register)
+until the AR has left. For line order (section 5.2) and for barriers
+(Table 25), the AW counts as handshaken in the cycle in which it enters the
+address register, and its wait in the hold register is a term of the bounds
+of section 6.2. AW READY is also low while four accepted writes of the port
+still wait for W beats, so an accepted write never waits for room to route
+its W data. The rule keeps one request per port ahead of any other request at
+the admission register, which bounds ``t_A``.
 
-6.2 Bound
----------
+6.2 Line request bound
+----------------------
 
-The predecessors of a request are the requests to its line that were
-handshaken no later than it and had not released the line at its handshake. By
-section 5.2 the line queue serves all of them before the request, and no later
-request can pass it. Each other cluster has at most one predecessor (requester
-rule 2). Each other I/O port has at most ``IO_LINE_LIMIT`` in the line queue
-(rule R6) and one in its address register (rule R7), and the request's own I/O
-port has at most ``IO_LINE_LIMIT`` in the line queue. A request therefore has
-at most
+Every bound of this section runs from the first cycle in which the requester
+drives VALID for the request to the handshake of its response, which is the
+last R beat or the B. A request *enters* its port's address register at its
+handshake, or for the AW of a pair, in the cycle in which it leaves the hold
+register. A request is *held* while rule R6 keeps it in the address register.
 
-``N = NUM_CLUSTERS + NUM_IO_PORTS x (IO_LINE_LIMIT + 1) - 1``
+**Predecessors.** Requests to one line are served in admission order, and a
+request admitted later joins the queue behind the request. The predecessors
+of a request are therefore the requests in its line queue when it is
+admitted. Each other cluster has at most one of them (requester rule 2) and
+each other I/O port at most ``IO_LINE_LIMIT`` (rule R6). An I/O request that
+is admitted has fewer than ``IO_LINE_LIMIT`` of its own port ahead of it, and
+a cluster request has none. Either way a request has at most
 
-predecessors, whichever port issued it.
+``N = (NUM_CLUSTERS - 1) + NUM_IO_PORTS x IO_LINE_LIMIT``
 
-Two times enter the bound. ``S`` is the longest time from a request becoming
-head of its line to the later of its line release and its response handshake
-(the last R beat or the B). ``t_A`` is the longest time a request waits at the
-ingress once nothing on its line holds it back, counted from its handshake or
-from the cycle in which its last hold ended. A request is held back on its
-line only by an older request to the line still at the ingress (section 5.2)
-and by rule R6.
+predecessors, which is 6 at full size. A filter victim placed ahead of the
+request adds one more.
 
-Let ``p_1`` to ``p_N`` be the predecessors of a request handshaken at cycle
-``h``, in line order, let the request be ``p_(N+1)``, and let ``H_k`` be the
-cycle in which ``p_k`` becomes head.
+**Times.** ``S`` is the longest time from a request becoming head of its line
+to the later of its line release and its response handshake. ``t_A`` is the
+longest time from a request entering its address register to its admission,
+when nothing holds it. ``W`` is the longest time from the first VALID of a
+request to its entering the address register, when no request of its port at
+the ingress is held.
 
-1. ``p_1`` has no unreleased request ahead of it, so nothing on the line holds
-   it back after ``h``. It is head at ``h`` or is admitted as head by
-   ``h + t_A``, so ``H_1 <= h + t_A``.
-2. For ``k > 1``, the requests that can hold ``p_k`` back are ``p_1`` to
-   ``p_(k-1)``. The older requests at the ingress are admitted by the time
-   ``p_(k-1)`` is, which is no later than ``H_(k-1)``. The request of its own
-   port that rule R6 waits for releases the line no later than ``p_(k-1)``,
-   which is no later than ``H_(k-1) + S``. ``p_k`` is therefore admitted by
-   ``max(h, H_(k-1) + S) + t_A`` and becomes head by then, or when
-   ``p_(k-1)`` releases the line if that is later.
-3. Hence ``H_k <= max(h + t_A, H_(k-1) + S + t_A)``, and by induction
-   ``H_(N+1) <= h + t_A + N x (S + t_A)``.
-4. The request then responds within ``S`` of ``H_(N+1)``.
+**Derivation.** Take a request ``r`` and let ``m`` be the number of earlier
+requests of its own port whose line release it waits for through rule R6,
+either because ``r`` itself is held or because a held request is ahead of it
+in its port's address or hold register. A cluster request has ``m = 0``.
 
-The time from a request handshake to the handshake of its response is
-therefore bounded by
+1. Before the address register, ``r`` waits for the requests of its port
+   already in the address and hold registers. Each that is not held leaves
+   within ``t_A``, and a write also waits up to ``t_W`` for room for its W
+   job. Hence ``W = 2 x t_A + t_W``.
+2. No request waits at the ingress for line order (section 5.2). A request
+   that is not held is admitted within ``t_A`` of entering the address
+   register.
+3. Once admitted, ``r`` has at most ``N`` predecessors. Each holds the line
+   at most ``S`` after it becomes head, and the next becomes head when it
+   releases the line. ``r`` therefore becomes head within ``N x S`` of its
+   admission and responds within ``S`` of that.
+4. A request that ``r`` waits for through rule R6 was admitted before the
+   held request entered the address register, so by step 3 it releases the
+   line within ``(N + 1) x S``. The held request is refused within ``t_A``
+   and is admitted within ``t_A`` of that release. Each of the ``m`` requests
+   thus adds ``t_A + (N + 1) x S``.
 
-``T = (N + 1) x (S + t_A)``
+The bound of a line request is therefore
 
-for every request, held by rule R6 or not. With ``K`` lines in use, ``L_S``
-the snoop answer latency, ``L_M`` the memory latency, ``O`` the outstanding
-requests of one port and ``L_A`` the acknowledge delay,
+``T(m) = W + t_A + m x (t_A + (N + 1) x S) + (N + 1) x S``
 
-``S = t_L + max(2 x t_S, L_M) + t_M + 4 x O + L_A``
+A cluster request and an I/O request that is not held and finds no held
+request of its port ahead have ``m = 0``. For the ``k``-th of a run of
+requests of one I/O port to one line, each sent before the one ahead has
+released the line, ``m = k - 1``. The cost of such a run falls on the port
+that sends it, and ``T(0)`` holds for every other request.
 
-where ``t_L = 3 + 2 x (K - 1)`` is the filter op with the bank queue,
-``t_S = (K - 1) + 2 + L_S`` is one snoop round with the AC queue,
-``t_M = (K_M - 1) + 6 + L_M`` is one memory access with the port queue, where
-``K_M`` counts the lines with memory traffic, non-snooping ones included, and
-``4 x O`` is the R beats of the port's responses. The term
-``max(2 x t_S, L_M)`` covers two snoop rounds under the one-holder rule, or
-the wait for the B of an earlier write of the line, which overlaps the snoops.
+**Terms of S.** With ``K`` lines in use, ``K_M`` lines with memory traffic
+(non-snooping ones included), ``L_S`` the snoop answer latency, ``L_M`` the
+memory latency, ``O`` the outstanding requests of one port and ``L_A`` the
+acknowledge delay,
 
-``t_A`` is three cycles from a handshake or a released hold to becoming head,
-plus one cycle for each older request of another port that takes the
-admission register first. By rule R7 there are at most ``NUM_PORTS - 1`` such
-requests. Each is admitted once, and an I/O request may also be refused once
-by rule R6 before it, because a refused request is woken only when the
-request that holds its port's share of the line releases it. With free
-trackers, ``t_A = 3 + (NUM_PORTS - 1) + NUM_IO_PORTS``. A wait for a tracker
-adds to ``t_A``. Victims on the line add one ``S`` each, and a same-ID
-predecessor adds its remaining time.
+``S = t_L + max(2 x t_S, L_M) + t_Q + t_M + t_C + 4 x O + L_A``
+
+Table 27 gives the basis of each term. The waits that it counts are:
+
+- ``t_L = 3 + 2 x (K - 1)``, the filter op behind the ops of other heads in
+  the filter bank.
+- ``t_S = (K - 1) + 2 + L_S``, one snoop round. A line job needs room only in
+  the snoop queues of its own targets, and the snoop queues of the targets
+  hold at most the jobs of the ``K - 1`` other heads. The term
+  ``max(2 x t_S, L_M)`` covers two rounds under the one-holder rule, or the
+  wait for the B of an earlier write of the line, which overlaps the snoops.
+- ``t_Q = L_M + 1``, the wait for a free slot of the memory port when all four
+  slots hold requests that wait for the B of an earlier write. That B comes
+  within ``L_M``, because the write is already issued.
+- ``t_M = (K_M - 1) + 6 + L_M``, one memory access behind the accesses of the
+  other lines in the port queue.
+- ``t_C = t_S``, the collation hold. A response whose snoops are not all
+  collated starts on its port's R channel only while no other response of
+  that port is ready, so a ready response waits behind at most one such
+  response, until its last snoop is answered.
+- ``4 x O``, the R beats of the other responses of the port. A B takes one
+  cycle of the B channel, which this term also covers.
+- ``L_A``, the acknowledge of a cluster request, which holds the line
+  (section 5.5).
+
+A write needs its W beats before its memory write. They are written into its
+line from its admission, one beat per cycle behind the beats of at most three
+earlier writes of its port, which takes at most ``t_D = 4 x 4 = 16`` cycles
+and overlaps ``t_L`` and the snoops. The time of a write up to its B,
+``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, is therefore within ``S``.
+
+**Terms of t_A and W.** A request that enters its address register is
+admitted three cycles later, plus one cycle for each older request of another
+port that takes the admission register first. Each other port holds one
+request at the ingress (rule R7), and an I/O request may also be refused once
+by rule R6 before it, so ``t_A = 3 + (NUM_PORTS - 1) + NUM_IO_PORTS``. The
+same path takes barrier and DVM requests to sal_mbd. ``t_W = 4`` cycles is the
+wait for room for a W job, which is the time to write the last four beats of
+the oldest write of the port. A request that waits for a tracker, a victim
+placed ahead of it and a same-ID predecessor that has not responded add their
+waits to ``t_A`` and ``S``. None of them arises under the conditions of
+section 6.3.
+
+The line buffer banks are counted as taking each W beat and giving each R
+beat in the cycle in which it is asked for. A bank serves one write and one
+read per cycle, in turn among up to 13 writers and 9 readers, so a beat can
+wait longer than that. That wait is not a term of the bound.
 
 6.3 Hammer test
 ---------------
@@ -1554,9 +1637,15 @@ At most 4 x 8 + 3 x 8 = 56 requests are then outstanding, which is
 has a same-ID predecessor, and the eight lines fall in different filter sets,
 so no filter victim is made on them.
 
-Table 27 gives the terms of the bound for the hammer test.
+The barrier and DVM bounds of section 6.4 are evaluated under the same
+conditions with DVM traffic added. Every cluster may then keep DVM messages
+and a Sync outstanding at the rate that requester rule 9 allows, answers DVM
+snoops within 32 cycles like other snoops, and sends each DVM Complete within
+32 cycles (``L_D``) of the CR of the ``SNP_DVM_SYNC`` that asks for it.
 
-.. list-table:: Table 27. Bound terms in the hammer test
+Table 27 gives the terms of the bounds under these conditions.
+
+.. list-table:: Table 27. Bound terms under the hammer conditions
    :header-rows: 1
    :widths: 30 20 50
 
@@ -1564,11 +1653,17 @@ Table 27 gives the terms of the bound for the hammer test.
      - Value (cycles)
      - Basis
    * - ``N``
-     - 9
-     - 4 clusters + 3 I/O ports x (1 + 1) - 1
+     - 6
+     - 3 other clusters + 3 I/O ports x 1
    * - ``t_A``
      - 12
      - 3 + 6 other ports + 3 I/O refusals
+   * - ``t_W``
+     - 4
+     - One write of four beats
+   * - ``W``
+     - 28
+     - ``2 x t_A + t_W``
    * - ``t_L``
      - 17
      - ``K = 8``
@@ -1578,9 +1673,15 @@ Table 27 gives the terms of the bound for the hammer test.
    * - ``max(2 x t_S, L_M)``
      - 82
      - Two snoop rounds
+   * - ``t_Q``
+     - 33
+     - ``L_M = 32``
    * - ``t_M``
      - 47
      - ``K_M = 10``, ``L_M = 32``
+   * - ``t_C``
+     - 41
+     - ``t_S``
    * - ``4 x O``
      - 32
      - ``O = 8``
@@ -1588,26 +1689,150 @@ Table 27 gives the terms of the bound for the hammer test.
      - 4
      -
    * - ``S``
-     - 182
-     -
+     - 256
+     - Sum of the seven terms above
+   * - ``t_X``
+     - 8
+     - sal_mbd answer once its last condition is met
+   * - ``t_V``
+     - 72
+     - One DVM snoop round, ``2 x L_S + 8``
+   * - ``t_J``
+     - 144
+     - DVM jobs ahead in sal_mbd, ``2 x t_V``
+   * - ``t_DVM``
+     - 224
+     - ``t_J + t_V + t_X``
+   * - ``S_D``
+     - 364
+     - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S)``
 
-Table 28 compares the bound with the 2,000-cycle requirement.
+Table 28 gives each bound under these conditions beside the 2,000-cycle
+requirement, which the hammer tests measure from the first VALID. The
+barrier and DVM rows are derived in section 6.4.
 
-.. list-table:: Table 28. Bound against the requirement
+.. list-table:: Table 28. Bounds under the hammer conditions
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 30 18 18
 
    * - Request
      - Formula
      - Bound (cycles)
      - Requirement (cycles)
-   * - Every request
-     - ``(N + 1) x (S + t_A)``
-     - 1,940
+   * - Cluster request
+     - ``T(0)``
+     - 1,832
+     - 2,000
+   * - I/O request, not held
+     - ``T(0)``
+     - 1,832
+     - 2,000
+   * - I/O request held behind one request of its port on the line, or
+       behind a held request of its port (the second of a run)
+     - ``T(1)``
+     - 3,636
+     - 2,000
+   * - Third of a run of one I/O port on one line
+     - ``T(2)``
+     - 5,440
+     - 2,000
+   * - Cluster request with DVM traffic
+     - ``T(0)`` with ``S_D``
+     - 2,588
+     - 2,000
+   * - Memory barrier of a cluster
+     - ``W + t_A + (N + 1) x S + t_X``
+     - 1,840, and 2,596 with DVM traffic
+     - 2,000
+   * - Synchronization barrier of a cluster
+     - Memory barrier ``+ t_Q + t_M``
+     - 1,920, and 2,676 with DVM traffic
+     - 2,000
+   * - DVM message, none of its cluster ahead
+     - ``3 x t_A + t_DVM``
+     - 260
+     - 2,000
+   * - DVM Sync, to its R beat
+     - ``3 x t_A + t_DVM``
+     - 260
+     - 2,000
+   * - DVM Sync, to the CR of its ``SNP_DVM_COMPLETE``
+     - ``2 x (3 x t_A + t_J + t_V) + L_D``
+     - 536
+     - 2,000
+   * - DVM Complete
+     - ``3 x t_A + 2 x t_X``
+     - 52
      - 2,000
 
-The hammer test measures the maximum over all requests and checks it against
-2,000 cycles.
+The hammer test measures the maximum over all requests from the first VALID
+and checks it against 2,000 cycles. It also reports the maximum from the
+handshake.
+
+6.4 Barrier and DVM bounds
+--------------------------
+
+Barriers and DVM requests reach sal_mbd through the address register and the
+admission path like line requests, so they take ``W + t_A`` from their first
+VALID. A cluster never holds a request by rule R6, and no request waits for
+line order, so nothing else stops a barrier or DVM request at the ingress.
+sal_mbd keeps the barrier, DVM message, Sync and DVM Complete of each port
+apart. A request of one port waits only for earlier barrier or DVM requests
+of its own port, never for those of another port.
+
+**Barriers.** Each half of a memory barrier is answered within ``t_X`` once
+every request that its port handshook before it has sent its response. Those
+requests have entered their address register by then, so the barrier takes
+at most
+
+``T_MB = W + max(T_E) + t_X``
+
+where ``T_E`` is the bound of an earlier request of the port counted from its
+address register, ``t_A + m x (t_A + (N + 1) x S) + (N + 1) x S`` for a line
+request and the remaining time of a DVM request. A synchronization barrier
+also waits for the memory B of each posted write owed by those earlier
+requests. Such a write is taken by the memory port before its request
+releases the line (rule R1) and has its B within ``t_Q + t_M`` of that, so
+
+``T_SB = T_MB + t_Q + t_M``
+
+Posted writes of other ports and of filter victims do not hold a
+synchronization barrier.
+
+**DVM messages and Syncs.** sal_mbd forwards a message or Sync as one DVM
+job. The job waits in sal_mbd behind the DVM jobs of the other sources, at
+most ``3 x NUM_CLUSTERS - 1`` of them, which the snoop engine takes
+``DVM_SLOTS`` at a time, so it is taken within
+``t_J = (ceil(3 x NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that waits
+in the snoop engine is taken before any further line job, so its wait for
+room is at most one answer from each target, and its snoops are answered
+within ``t_V = 2 x L_S + 8``. The R beat follows within ``t_X``. With
+``t_DVM = t_J + t_V + t_X``, a message takes
+
+``T_DM = 3 x t_A + (j + 1) x t_DVM``
+
+where ``j`` is the number of DVM messages of its cluster still outstanding at
+its first VALID, because the record of a message is reused only after the R
+handshake of its beat. A Sync is refused, not held, while its cluster has
+another outstanding (section 4.8), so its R beat comes within
+``3 x t_A + t_DVM``. Its ``SNP_DVM_COMPLETE`` is sent once the last target's
+DVM Complete has arrived, as one more DVM job, so the CR of that snoop comes
+within ``3 x t_A + t_J + t_V`` of the first VALID of that DVM Complete.
+
+**DVM Complete.** A DVM Complete is answered with one R beat within ``t_X``
+of reaching sal_mbd, after the R handshake of the previous DVM Complete of
+its cluster, so it takes ``T_DC = 3 x t_A + 2 x t_X``. A cluster may send it
+while its own barrier is outstanding (requester rule 8), so a Sync of another
+cluster never waits for that barrier.
+
+**Line requests with DVM traffic.** DVM snoops share the snoop queues and the
+in-flight limit with line snoops. Each snoop round of a line request can wait
+for up to ``DVM_SLOTS`` DVM snoops in the AC queue and for one answer to free
+an in-flight slot, which adds ``DVM_SLOTS + L_S`` to ``t_S`` and to ``t_C``.
+``S`` then becomes ``S_D = S + 3 x (DVM_SLOTS + L_S)``, and every line request
+bound takes ``S_D`` in place of ``S``. The owed R beats of sal_mbd add at
+most four cycles to the ``4 x O`` term of a cluster, which the rounding of
+``t_X`` covers.
 
 7 Race rules
 ============
@@ -1647,6 +1872,13 @@ refused write gets one B with SLVERR, which is sent only after the handshake
 of its last W beat. Its W beats (len + 1, or none for Evict) are taken and
 dropped. They change no line and are never taken as the data of a later
 write.
+
+A refused request leaves the block as it was. The filter is not updated, no
+snoop or memory access is made, and the requester keeps its line in the state
+it had when it issued the request. A cluster whose WriteBack, WriteClean,
+WriteEvict, Evict or CleanUnique is refused therefore still holds the line,
+still dirty where it was dirty, is still marked in the filter, and answers
+later snoops to the line from that state. It may issue the request again.
 
 .. list-table:: Table 29. Errors
    :header-rows: 1
