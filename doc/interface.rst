@@ -1584,9 +1584,10 @@ Table 27 gives the basis of each term. The waits that it counts are:
   hold at most the jobs of the ``K - 1`` other heads. The term
   ``max(2 x t_S, L_M)`` covers two rounds under the one-holder rule, or the
   wait for the B of an earlier write of the line, which overlaps the snoops.
-- ``t_Q = L_M + 1``, the wait for a free slot of the memory port when all four
-  slots hold requests that wait for the B of an earlier write. That B comes
-  within ``L_M``, because the write is already issued.
+- ``t_Q = L_M + BEATS_PER_LINE``, the wait for a free slot of the memory port
+  when all four slots hold requests that wait for the B of an earlier write.
+  That write is already issued, so its last W beat leaves within
+  ``BEATS_PER_LINE`` cycles and its B comes ``L_M`` after that.
 - ``t_M = (K_M - 1) + 6 + L_M``, one memory access behind the accesses of the
   other lines in the port queue.
 - ``t_C = t_S``, the collation hold. A response whose snoops are not all
@@ -1674,8 +1675,8 @@ Table 27 gives the terms of the bounds under these conditions.
      - 82
      - Two snoop rounds
    * - ``t_Q``
-     - 33
-     - ``L_M = 32``
+     - 36
+     - ``L_M = 32``, four W beats
    * - ``t_M``
      - 47
      - ``K_M = 10``, ``L_M = 32``
@@ -1689,7 +1690,7 @@ Table 27 gives the terms of the bounds under these conditions.
      - 4
      -
    * - ``S``
-     - 256
+     - 259
      - Sum of the seven terms above
    * - ``t_X``
      - 8
@@ -1704,7 +1705,7 @@ Table 27 gives the terms of the bounds under these conditions.
      - 224
      - ``t_J + t_V + t_X``
    * - ``S_D``
-     - 364
+     - 367
      - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S)``
 
 Table 28 gives each bound under these conditions beside the 2,000-cycle
@@ -1721,32 +1722,32 @@ barrier and DVM rows are derived in section 6.4.
      - Requirement (cycles)
    * - Cluster request
      - ``T(0)``
-     - 1,832
+     - 1,853
      - 2,000
    * - I/O request, not held
      - ``T(0)``
-     - 1,832
+     - 1,853
      - 2,000
    * - I/O request held behind one request of its port on the line, or
        behind a held request of its port (the second of a run)
      - ``T(1)``
-     - 3,636
+     - 3,678
      - 2,000
    * - Third of a run of one I/O port on one line
      - ``T(2)``
-     - 5,440
+     - 5,503
      - 2,000
    * - Cluster request with DVM traffic
      - ``T(0)`` with ``S_D``
-     - 2,588
+     - 2,609
      - 2,000
    * - Memory barrier of a cluster
      - ``W + t_A + (N + 1) x S + t_X``
-     - 1,840, and 2,596 with DVM traffic
+     - 1,861, and 2,617 with DVM traffic
      - 2,000
    * - Synchronization barrier of a cluster
      - Memory barrier ``+ t_Q + t_M``
-     - 1,920, and 2,676 with DVM traffic
+     - 1,944, and 2,700 with DVM traffic
      - 2,000
    * - DVM message, none of its cluster ahead
      - ``3 x t_A + t_DVM``
