@@ -236,7 +236,9 @@ faults found. Each fix is a decided rule of the interface specification.
 
 Rules R6 and R7 and the bound of section 6.2 were reviewed by a reviewer who
 had only the requirements and the specification. The terms of Tables 27 and 28
-were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
+as they then stood were recomputed and agree (1,940 cycles, counted from the
+handshake). Table 3 lists the faults found and the fix that section 6 of the
+specification now gives for each.
 
 .. list-table:: Table 3. Faults found in the review of the progress rules
    :header-rows: 1
@@ -253,12 +255,14 @@ were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
        its handshake for as long as the held request waits. The bound counts
        from the handshake and leaves that wait out.
      - High
-     - None yet. The held request must stop blocking its port, or the bound
-       must be counted from VALID. Listed as a known issue.
-     - held_port_wait (make test, known issue) measures from the first
-       VALID against the section 6.2 bound for its terms (1,460 cycles). The
-       port of IO0 stays closed until A1 releases line A, and the request
-       behind it took 1,478 cycles, 641 of them before its handshake.
+     - Every bound now runs from the first VALID (section 6.2). The wait of a
+       request behind a held request of its own port is a term of its bound,
+       one ``t_A + (N + 1) x S`` for each request of the port it waits for,
+       so the cost stays with the port that made the hold.
+     - held_port_wait (make test) measures the request of IO0 to line B from
+       its first VALID against ``T(1)`` of section 6.2 for the terms of the
+       test. Before the fix it took 1,478 cycles, 641 of them before its
+       handshake, against a bound of 1,460 counted from the handshake.
    * - DR20
      - C0 sends ReadUnique to line B. C1 returns data at once and C2 answers
        39 cycles after its AC. Beats 0 to 2 go out and the last beat waits
@@ -267,24 +271,28 @@ were recomputed and agree (1,940 cycles). Table 3 lists the faults found.
        The term 4 x O allows four cycles a response, and the bound becomes
        about 2,290 cycles.
      - High
-     - None yet. A response could start only once its snoops are collated,
-       unless the R channel is idle. Listed as a known issue.
-     - collation_holds_r (make test). The R channel of C0 was held for up
-       to 23 cycles, and ReadShared responses of C0 to idle lines stayed
-       within t_A + S of their handshake (39 cycles against 208). The fault
-       was not shown at the ports.
+     - A response whose snoops are not all collated starts on its port's R
+       channel only while no other response of the port is ready. A ready
+       response then waits behind at most one such hold, which is the term
+       ``t_C`` of ``S`` (section 6.2).
+     - collation_holds_r (make test) builds the case at the ports, with two
+       holders of which one answers slowly and a second response of C0
+       ready behind, and checks the wait of the second response against
+       ``t_C``.
    * - DR21
      - IO0 has a write queued on line A and a second request held by rule
        R6. A ReadShared of C0 to line A waits at the ingress behind it, and
        rule R7 keeps AR READY of C0 low, so C0 cannot send the DVM Complete
        that the Sync of C1 waits for.
      - Medium
-     - None yet. DVM Complete could be taken while a request of the port is
-       held. Listed as a known issue.
-     - dvm_complete_behind_held (make test). The DVM Complete of C0 waited
-       322 cycles before its handshake and the Sync of C1 took 365 cycles to
-       its ``SNP_DVM_COMPLETE``, within the section 6.2 bound from the first
-       VALID (1,410 cycles). The specification gives no bound for a Sync.
+     - A request held by rule R6 keeps no place in the line order, so no
+       request waits at the ingress behind it (section 5.2), and the ReadShared
+       of C0 is admitted within ``t_A``. Section 6.4 gives the bounds of the
+       Sync and the DVM Complete.
+     - dvm_complete_behind_held (make test) checks that the DVM Complete of
+       C0 is handshaken within ``t_A`` of its first VALID and that the Sync
+       of C1 meets its section 6.4 bound. Before the fix the DVM Complete
+       waited 322 cycles before its handshake.
    * - DR22
      - A victim placed ahead of a queued request, a writeback that passes a
        request waiting for a tracker, and a head waiting for the response of
@@ -389,8 +397,8 @@ ingress.
        left, so the AR half waited for the B of that write, which the test's
        memory holds until the AR half is answered. The AR now always goes
        first, and a request behind a barrier is admitted only once sal_mbd
-       has taken the barrier. The wait in the hold register lies outside the
-       bound of section 6.2, like the wait of DR19.
+       has taken the barrier. The wait in the hold register is part of the
+       term ``W`` of the bound from the first VALID (section 6.2).
      - make elab runs a Yosys cone check of sal_ingress with every flop cut
        and fails on a path from any requester VALID to ``o_ar_ready`` or
        ``o_aw_ready``. It found the two cross paths before the change and
@@ -526,11 +534,92 @@ did not fail and is kept as a test.
        of C0 needs room for two jobs in every cluster's snoop queue, while
        line jobs need room for one, so line jobs created after the message
        keep taking the space it waits for.
-     - None shown
-     - None needed so far. No bound is specified for DVM requests.
-     - review3_dvm_behind_snoop_stream (make test) passes. The message
-       waited 1,187 cycles, where the twelve snoops queued or in flight ahead
-       of it take about 300, while C1 answered 63 line snoops. The test
-       checks it against the 2,000-cycle completion target of the
-       requirements. It is kept because no other test makes a DVM
-       job wait for snoop queue room that line jobs keep taking.
+     - Medium
+     - A DVM job that waits in the snoop engine is taken before any further
+       line job, and a line job needs room only in the snoop queues of its
+       own targets. Section 6.4 bounds the message.
+     - review3_dvm_behind_snoop_stream (make test) checks the message against
+       the section 6.4 bound for its terms. Before the fix it waited 1,187
+       cycles while C1 answered 63 line snoops, where the twelve snoops
+       queued or in flight ahead of it take about 300.
+
+6 Review of the progress and layout budget change
+=================================================
+
+The progress rules were changed to count every bound from the first VALID, to
+admit a request held by rule R6 at the tail of its line queue, and to bound
+barriers and DVM requests. The layout was changed to give every unit port a
+delay budget. Both changes were reviewed by a reviewer who had only the
+requirements, the plan and the ordering and progress sections of the
+specification. Table 6 lists the faults found.
+
+.. list-table:: Table 6. Faults found in the review of the progress and layout budget change
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR31
+     - IO0 sends A1, A2 and A3 to line A back to back. A2 is held until A1
+       releases the line and then joins the tail behind a new request of
+       every other port, and A3 waits behind A2 in the address register.
+       Under the hammer conditions A2 and A3 take about 2,570 and 3,850
+       cycles from their first VALID, past the 2,000-cycle requirement.
+     - High
+     - Kept, because the cost falls on the port that sends several requests
+       to one line, while cluster requests and I/O requests that are not
+       held keep the bound ``T(0)``. Section 6.2 gives the bound of an I/O
+       request as a formula in the number ``m`` of its port's requests that
+       it waits for, and Table 28 gives its values.
+     - hot_line_io_storm and held_port_wait (make test) against the bounds
+       of section 6.2, and hammer, hammer_held_io and hammer_broadcast
+       measured from the first VALID.
+   * - DR32
+     - Two units that each meet a port budget of half a period with zero
+       slack fail when joined, by the wire between them and the skew between
+       their clock trees. An input minimum delay of half a period also
+       leaves the receiving unit without hold buffers.
+     - High
+     - The output budget of the driver and the input budget of the receiver
+       add up to one period less a stated reserve for wire, skew and
+       uncertainty. An input minimum delay is no larger than the shortest
+       clock-to-output path of the driver, and one boundary budget sets
+       both sides.
+     - make pnr of every unit under the budgets.
+   * - DR33
+     - Seven ReadUniques of C0 each wait about 30 cycles for a slow second
+       holder after their first three beats and hold the R channel of C0
+       for about 210 cycles in all, while the data of a ReadShared of C0 is
+       ready. Counted in ``S``, the bound reaches about 2,600 cycles.
+     - Medium
+     - A response with snoops outstanding starts only while no other
+       response of its port is ready, so at most one hold enters ``S`` as
+       ``t_C``.
+     - collation_holds_r (make test).
+   * - DR34
+     - Four lines of one memory port each have a read waiting behind a
+       posted write that waits for its B, so all four slots are full. The
+       head of a fifth line waits up to one memory latency for a slot, which
+       ``S`` did not count.
+     - Medium
+     - The wait for a slot is the term ``t_Q`` of ``S``.
+     - The derivation of section 6.2, and a memory port test that holds all
+       four slots with B responses held back.
+   * - DR35
+     - C0 has a synchronization barrier outstanding and, by requester rule
+       8, sends no further request, the DVM Complete that a Sync of C1 waits
+       for included. The Sync of C1 then waits for the barrier of C0 and the
+       requests ahead of it.
+     - Medium
+     - A cluster may send DVM Complete while its own barrier is outstanding
+       (requester rule 8), and sal_mbd takes it.
+     - dvm_complete_during_barrier and mbd_port_independence (make test).
+
+The reviewer also worked through these cases and found them sound: the port
+order of one port's requests to one line, the absence of a wait cycle through
+rules R3 and R4 or through placed victims, at most six predecessors for a
+request that is not held, ``t_A`` with woken held requests, the recomputed
+terms ``t_L``, ``t_S`` and ``t_M``, and the tracker reserves.

@@ -1575,7 +1575,8 @@ acknowledge delay,
 
 ``S = t_L + max(2 x t_S, L_M) + t_Q + t_M + t_C + 4 x O + L_A``
 
-Table 27 gives the basis of each term. The waits that it counts are:
+Table 27 gives the value of each term under the hammer conditions. The terms
+are:
 
 - ``t_L = 3 + 2 x (K - 1)``, the filter op behind the ops of other heads in
   the filter bank.
