@@ -583,9 +583,9 @@ specification. Table 6 lists the faults found.
        their clock trees. An input minimum delay of half a period also
        leaves the receiving unit without hold buffers.
      - High
-     - The output budget of the driver and the input budget of the receiver
-       add up to one period less a stated reserve for wire, skew and
-       uncertainty. An input minimum delay is no larger than the shortest
+     - The output maximum delay of the driver and the input maximum delay
+       of the receiver add up to at least one period plus a stated reserve
+       for wire, skew and uncertainty. An input minimum delay is no larger than the shortest
        clock-to-output path of the driver, and one boundary budget sets
        both sides.
      - make pnr of every unit under the budgets.
