@@ -1329,23 +1329,22 @@ gives.
 
 Requests are admitted from the address registers of the ports one per cycle,
 oldest handshake first among those that can go, and each joins the tail of
-its line queue. No request waits at the ingress for line order. A request
-that waits for a tracker or is held by rule R6 lets younger requests pass,
-including requests to its own line, and a writeback may pass an older request
-that waits for a tracker, within rule R4. A held request keeps no place in the
-line order. Once its own port's request on the line releases the line, it is
-admitted at the tail of the line queue like a new arrival.
+its line queue. Requests to one line that are not held by rule R6 are
+admitted in the order of their handshakes, across all ports and both
+channels, and the order of those handshaken in the same cycle is free. A
+request that waits for a tracker therefore keeps its place in its line, and a
+writeback to that line waits behind it even where a reserved tracker would
+take the writeback. Requests to other lines may pass it, a writeback within
+rule R4.
 
-The order of two requests to one line is therefore as follows:
-
-- A request admitted before the other was handshaken is served first.
-- Requests of one port are served in the order of their handshakes, because
-  the port holds one address request at a time (rule R7). Of an AR and an AW
-  handshaken in the same cycle, the AR is served first.
-- Requests of different ports that were at the ingress together are served
-  in either order.
-
-Same-ID order (section 5.3) is not changed by these rules.
+A request held by rule R6 keeps no place in the line order. Requests of other
+ports to its line are admitted and served ahead of it while it is held, and
+none of them waits at the ingress behind it. Once its own port's request on
+the line releases the line, the held request is admitted at the tail of the
+line queue like a new arrival. Requests of one port to one line are still
+served in the order of their handshakes, because the port holds one address
+request at a time (rule R7). Of an AR and an AW handshaken in the same cycle,
+the AR goes first. Same-ID order (section 5.3) is not changed by these rules.
 
 5.3 Same-ID order
 -----------------
@@ -1545,9 +1544,9 @@ in its port's address or hold register. A cluster request has ``m = 0``.
    already in the address and hold registers. Each that is not held leaves
    within ``t_A``, and a write also waits up to ``t_W`` for room for its W
    job. Hence ``W = 2 x t_A + t_W``.
-2. No request waits at the ingress for line order (section 5.2). A request
-   that is not held is admitted within ``t_A`` of entering the address
-   register.
+2. A request that is not held waits at the ingress only for older requests
+   and, when trackers run short, for a tracker (section 5.2). With free
+   trackers it is admitted within ``t_A`` of entering the address register.
 3. Once admitted, ``r`` has at most ``N`` predecessors. Each holds the line
    at most ``S`` after it becomes head, and the next becomes head when it
    releases the line. ``r`` therefore becomes head within ``N x S`` of its
@@ -1776,8 +1775,9 @@ handshake.
 
 Barriers and DVM requests reach sal_mbd through the address register and the
 admission path like line requests, so they take ``W + t_A`` from their first
-VALID. A cluster never holds a request by rule R6, and no request waits for
-line order, so nothing else stops a barrier or DVM request at the ingress.
+VALID. Rule R6 never holds a cluster request, and no request waits at the
+ingress behind a held one, so nothing else stops a barrier or DVM request at
+the ingress.
 sal_mbd keeps the barrier, DVM message, Sync and DVM Complete of each port
 apart. A request of one port waits only for earlier barrier or DVM requests
 of its own port, never for those of another port.

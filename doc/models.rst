@@ -141,8 +141,8 @@ and one filter bank. One clock rule advances every unit by one cycle. Each
 unit reads the table as it was at the clock edge, so nothing freed or started
 in a cycle is seen before the next one. Between two edges, requests arrive
 and snoops, memory accesses and acknowledges finish in any number and order.
-Trackers, lines, stream IDs and ports are symmetric sets. Table 3 lists the parts of
-the model.
+Trackers, lines and ports are symmetric sets. Table 3 lists the parts of the
+model.
 
 .. list-table:: Table 3. Parts of the pipeline model
    :header-rows: 1
@@ -155,20 +155,22 @@ the model.
        one request of a port waiting (rule R7). A request is ordinary
        (allocates in the filter, as ReadShared does), a writeback (looks up
        without allocating) or non-snooping (no filter op), on one of three
-       lines. Ordinary and non-snooping requests carry one of two stream
-       IDs. Writebacks are not chained.
+       lines. Each port sends with one ID, so the port of an ordinary or
+       non-snooping request also names its ID chain. Writebacks are not
+       chained.
    * - Tracker table
      - Four trackers, two of them reserved and one of those for victims
        only. A tracker holds its kind, line, stream, phase, age rank, line
        queue link and ID predecessor link.
    * - Admission
-     - One request per cycle, the oldest admissible. A request is not
-       admissible while an older request of its line waits at the ingress
-       (section 5.2). Ordinary and non-snooping requests need more than two
-       free trackers, writebacks more than one, within rule R4 with
-       ``WRITEBACK_LIMIT`` set to 1. The
-       hazard CAM appends the tracker to the tail of its line queue, or
-       makes it the head of an idle line.
+     - One request per cycle, the oldest admissible, with no wait for line
+       order (section 5.2). Ordinary and non-snooping requests need more
+       than two free trackers, writebacks more than one, within rule R4 with
+       ``WRITEBACK_LIMIT`` set to 1. An ordinary or non-snooping request is
+       held while a tracker of its port holds its line (rule R6 with a limit
+       of one), keeps no place meanwhile and is admitted like a new arrival
+       once that tracker frees. The hazard CAM appends the tracker to the
+       tail of its line queue, or makes it the head of an idle line.
    * - Filter bank
      - One set of one way, so every allocating miss on a valid entry needs a
        victim. A row is read in one cycle, compared and decided in the next,
@@ -203,9 +205,9 @@ Table 4 lists the properties checked in every reachable state.
      - Exact form
    * - One active tracker per line
      - No two started trackers hold the same line.
-   * - Arrival order per line
-     - No request is admitted while an older request of its line waits at
-       the ingress. The check is made in the admission step.
+   * - One request of a port per line queue
+     - No two trackers other than victims and writebacks hold the same port
+       and line.
    * - Admission order per line
      - A tracker other than a victim starts only when no older tracker
        other than a victim waits on its line.
@@ -233,11 +235,15 @@ The model leaves out the following:
 - Forwarding of a written row to a read of the same set. The model stalls.
 - Data, snoop targets and memory. A tracker's snoops and memory access are
   one event that ends at any time.
-- I/O requests (rule R6 and the release of an I/O write at the post),
-  barriers and DVM.
+- The difference between cluster and I/O ports. The hold of rule R6 applies
+  to the ordinary and non-snooping requests of every port, which adds only
+  behaviour, because a cluster never sends a second request to a line
+  (requester rule 2) and an I/O port sends no writebacks. The release of an
+  I/O write at the post of its memory write is left out, so a tracker holds
+  its line until it frees.
+- Barriers and DVM.
 - Waits before the handshake. Rule R7 appears only as a limit on arrivals,
-  because nothing in the model waits for a port to take a request. The
-  waits of design review rows DR19 and DR21 are therefore outside the model.
+  because nothing in the model waits for a port to take a request.
 - Fairness. Murphi checks safety and deadlock, so rules R4 and R7 and the
   bound of section 6.2 are only checked not to cause a deadlock.
 
@@ -294,15 +300,14 @@ described in section 5.
        past a waiting request leaves a state that a later arrival of that
        request also reaches. The rule bounds the wait of an ordinary
        request, which is a fairness property.
-   * - Requests of one line admitted in handshake order (section 5.2)
-     - ``ADMIT_IN_LINE_ORDER``
-     - A writeback is admitted ahead of an older request of its line that
-       waits for a tracker (writeback_behind_waiting_read).
+   * - Rule R6, a request over the per-line limit held at the ingress
+     - ``HOLD_OVER_LINE_LIMIT``
+     - A port has two requests in one line queue (io_line_limit).
    * - Rule R7, one address request per port at the ingress
      - ``ONE_REQUEST_PER_PORT``
      - No error. The rule only limits arrivals here. Its purpose, to keep
-       requests out of the wait of one held by rule R6, concerns the bound,
-       which the model does not check.
+       one request per port ahead of any request at the admission register,
+       concerns the bound, which the model does not check.
    * - Set closed until its victim is linked
      - ``CLOSE_SET_FOR_VICTIM``
      - No change at this size. The victim is linked in the cycle in which
@@ -518,12 +523,12 @@ outcome with the rule in place and the outcome the model shows without it.
      - The victim of B waits behind the B request.
      - The victim is placed ahead, and it and the B request are active on
        B at once.
-   * - writeback_behind_waiting_read
-     - Two trackers are in use, so an ordinary request of line A waits at
-       the ingress for a tracker. A writeback of A from another port
-       arrives behind it.
-     - The writeback waits behind the ordinary request of its line.
-     - The writeback takes a reserved tracker and is admitted first.
+   * - io_line_limit
+     - A port sends an ordinary request to line A, and then a second one to
+       line A while the first is still queued.
+     - The second request is held at the ingress until the first frees and
+       then joins the tail of the line queue.
+     - Both requests are in the line queue at once.
 
 6 Running the models
 ====================

@@ -24,6 +24,7 @@ COUNTEREXAMPLES := \
   message.HOLD_UNTIL_ACK \
   pipeline.VICTIM_AHEAD_OF_IDLE \
   pipeline.VICTIM_BEHIND_STARTED \
+  pipeline.ADMIT_IN_LINE_ORDER \
   pipeline.HOLD_OVER_LINE_LIMIT
 
 EXPECT_message.KEEP_WRITER_PRESENCE    := presence bits cover every copy
@@ -32,6 +33,7 @@ EXPECT_message.CLEAN_UNIQUE_KEEPS_COPY := dataless CleanUnique reply to a cluste
 EXPECT_message.HOLD_UNTIL_ACK          := presence bits cover every copy
 EXPECT_pipeline.VICTIM_AHEAD_OF_IDLE   := lookup missed while a holder still has the line
 EXPECT_pipeline.VICTIM_BEHIND_STARTED  := one active tracker per line
+EXPECT_pipeline.ADMIT_IN_LINE_ORDER    := passed an older one of its line
 EXPECT_pipeline.HOLD_OVER_LINE_LIMIT   := a port has one request in a line queue
 
 # ============================================================================

@@ -25,6 +25,7 @@ const
   CLOSE_SET_FOR_VICTIM    : true;
   VICTIM_AHEAD_OF_IDLE    : true;
   VICTIM_BEHIND_STARTED   : true;
+  ADMIT_IN_LINE_ORDER     : true;
   HOLD_OVER_LINE_LIMIT    : true;
   ONE_REQUEST_PER_PORT    : true;
 
@@ -198,10 +199,19 @@ end;
 -- line (requester rule 2), so the hold changes nothing for it.
 function port_on_line(var table : TrackerTable; request : Request) : boolean;
 begin
-  return request.kind != WRITEBACK
+  return HOLD_OVER_LINE_LIMIT & request.kind != WRITEBACK
        & exists t : Tracker do
            table[t].valid & table[t].kind != VICTIM & table[t].kind != WRITEBACK
            & table[t].port = request.port & table[t].line = request.line
+         endexists;
+end;
+
+-- Section 5.2: requests of one line that are not held go in handshake order
+function older_on_line(var table : TrackerTable; position : IngressIndex) : boolean;
+begin
+  return exists i : IngressIndex do
+           i < position & ingress[i].line = ingress[position].line
+           & !port_on_line(table, ingress[i])
          endexists;
 end;
 
@@ -581,7 +591,8 @@ begin
     for i : IngressIndex do
       if i < ingress_count & chosen = ingress_count then
         -- a held request keeps no place and goes to the tail once released
-        if HOLD_OVER_LINE_LIMIT & port_on_line(old, ingress[i]) then
+        if port_on_line(old, ingress[i])
+           | ADMIT_IN_LINE_ORDER & older_on_line(old, i) then
           admissible := false;
         else
           switch ingress[i].kind
@@ -600,6 +611,9 @@ begin
     endfor;
 
     if chosen < ingress_count then
+      if older_on_line(old, chosen) then
+        error "a request passed an older one of its line at the ingress";
+      endif;
       admit(ingress[chosen]);
       for i : IngressIndex do
         if i >= chosen & i + 1 < ingress_count then
