@@ -163,14 +163,16 @@ model.
        only. A tracker holds its kind, line, stream, phase, age rank, line
        queue link and ID predecessor link.
    * - Admission
-     - One request per cycle, the oldest admissible, with no wait for line
-       order (section 5.2). Ordinary and non-snooping requests need more
-       than two free trackers, writebacks more than one, within rule R4 with
-       ``WRITEBACK_LIMIT`` set to 1. An ordinary or non-snooping request is
-       held while a tracker of its port holds its line (rule R6 with a limit
-       of one), keeps no place meanwhile and is admitted like a new arrival
-       once that tracker frees. The hazard CAM appends the tracker to the
-       tail of its line queue, or makes it the head of an idle line.
+     - One request per cycle, the oldest admissible. Ordinary and
+       non-snooping requests need more than two free trackers, writebacks
+       more than one, within rule R4 with ``WRITEBACK_LIMIT`` set to 1. An
+       ordinary or non-snooping request is held while a tracker of its port
+       holds its line (rule R6 with a limit of one). A held request keeps no
+       place and is admitted like a new arrival once that tracker frees. A
+       request that is not held is not admissible while an older request of
+       its line that is not held waits at the ingress (section 5.2). The
+       hazard CAM appends the tracker to the tail of its line queue, or makes
+       it the head of an idle line.
    * - Filter bank
      - One set of one way, so every allocating miss on a valid entry needs a
        victim. A row is read in one cycle, compared and decided in the next,
@@ -205,6 +207,9 @@ Table 4 lists the properties checked in every reachable state.
      - Exact form
    * - One active tracker per line
      - No two started trackers hold the same line.
+   * - Arrival order per line
+     - No request is admitted while an older request of its line that is not
+       held waits at the ingress. The check is made in the admission step.
    * - One request of a port per line queue
      - No two trackers other than victims and writebacks hold the same port
        and line.
@@ -300,6 +305,11 @@ described in section 5.
        past a waiting request leaves a state that a later arrival of that
        request also reaches. The rule bounds the wait of an ordinary
        request, which is a fairness property.
+   * - Requests of one line that are not held admitted in handshake order
+       (section 5.2)
+     - ``ADMIT_IN_LINE_ORDER``
+     - A writeback is admitted ahead of an older request of its line that
+       waits for a tracker (writeback_behind_waiting_read).
    * - Rule R6, a request over the per-line limit held at the ingress
      - ``HOLD_OVER_LINE_LIMIT``
      - A port has two requests in one line queue (io_line_limit).
@@ -523,6 +533,12 @@ outcome with the rule in place and the outcome the model shows without it.
      - The victim of B waits behind the B request.
      - The victim is placed ahead, and it and the B request are active on
        B at once.
+   * - writeback_behind_waiting_read
+     - Two trackers are in use, so an ordinary request of line A waits at
+       the ingress for a tracker. A writeback of A from another port
+       arrives behind it.
+     - The writeback waits behind the ordinary request of its line.
+     - The writeback takes a reserved tracker and is admitted first.
    * - io_line_limit
      - A port sends an ordinary request to line A, and then a second one to
        line A while the first is still queued.
