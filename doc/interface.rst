@@ -1269,8 +1269,10 @@ responses like any other.
    * - Synchronization barrier
      - As a memory barrier, and each half also waits for the memory B of
        every posted write owed by the requests that the port issued before
-       it. Posted writes of other ports and of filter victims are not waited
-       for.
+       it. It may also wait for posted writes of other ports and of filter
+       victims that are outstanding when it reaches sal_mbd, at most
+       ``t_A`` after its handshake (section 6.2), but never for a posted
+       write that another port or a victim comes to owe later.
    * - DVM message
      - Sent as ``SNP_DVM_MESSAGE`` to the others. One dataless R beat follows
        once all CRs are in.
@@ -1297,10 +1299,13 @@ and ``t_A`` cycles after its handshake (section 6.2), so a Sync handshaken
 shortly before ``E`` may be accepted or refused, and the outcome is free. The
 window is the ``t_A - 1`` cycles before ``E`` when ``E`` is the CR handshake
 and the ``t_A - 2`` cycles before ``E`` when it is the R handshake, which is
-11 and 10 cycles at full size. With no other request at the ingress the
-window shrinks to the 2 cycles before the CR handshake and the 1 cycle before
-the R handshake. A Sync handshaken before the window gets SLVERR as a second
-outstanding Sync (Table 29).
+11 and 10 cycles at full size. A Sync to be refused also waits in sal_mbd
+until the one error register of sal_mbd is free, and the window grows by
+that wait, which arises only while second barriers or Syncs of other ports
+are refused at the same time. With no other request at the ingress and no
+other refusal the window shrinks to the 2 cycles before the CR handshake and
+the 1 cycle before the R handshake. A Sync handshaken before the window gets
+SLVERR as a second outstanding Sync (Table 29).
 
 4.9 Filter victims
 ------------------
@@ -1424,7 +1429,8 @@ resource.
      - Free. A barrier orders only the requests of its port.
    * - Synchronization barrier and posted writes of other ports or of filter
        victims
-     - Free. The barrier does not wait for them.
+     - Those outstanding when it reaches sal_mbd may hold it. Those owed
+       later never do.
    * - Barrier or DVM request and barrier or DVM requests of other ports
      - Free. A request of one port waits only for earlier barrier and DVM
        requests of its own port.
@@ -1798,24 +1804,29 @@ releases the line (rule R1) and has its B within ``t_Q + t_M`` of that, so
 
 ``T_SB = T_MB + t_Q + t_M``
 
-Posted writes of other ports and of filter victims do not hold a
-synchronization barrier.
+The posted writes of other ports and of filter victims that it may also wait
+for (Table 25) are outstanding when it reaches sal_mbd, so each is taken
+within ``S`` and has its B within ``t_Q + t_M`` of that, which ``T_SB`` also
+covers.
 
 **DVM messages and Syncs.** sal_mbd forwards a message or Sync as one DVM
 job. The job waits in sal_mbd behind the DVM jobs of the other sources, at
 most ``3 x NUM_CLUSTERS - 1`` of them, which the snoop engine takes
 ``DVM_SLOTS`` at a time, so it is taken within
-``t_J = (ceil(3 x NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that waits
-in the snoop engine is taken before any further line job, so its wait for
-room is at most one answer from each target, and its snoops are answered
-within ``t_V = 2 x L_S + 8``. The R beat follows within ``t_X``. With
+``t_J = (ceil(3 x NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that has
+waited one cycle in the snoop engine withholds the queue room of its targets
+from new line jobs, so at most one more line job joins those queues ahead of
+it. Its wait for room is then at most one answer from each target, and its
+snoops are answered within ``t_V = 2 x L_S + 8``. The R beat follows within ``t_X``. With
 ``t_DVM = t_J + t_V + t_X``, a message takes
 
 ``T_DM = 3 x t_A + (j + 1) x t_DVM``
 
 where ``j`` is the number of DVM messages of its cluster still outstanding at
-its first VALID, because the record of a message is reused only after the R
-handshake of its beat. A Sync is refused, not held, while its cluster has
+its first VALID. The record of a message is reused only after the R
+handshake of its beat, and a message that finds the record busy waits in the
+request register that sal_mbd keeps for its port, where it holds back no
+other port. A Sync is refused, not held, while its cluster has
 another outstanding (section 4.8), so its R beat comes within
 ``3 x t_A + t_DVM``. Its ``SNP_DVM_COMPLETE`` is sent once the last target's
 DVM Complete has arrived, as one more DVM job, so the CR of that snoop comes
