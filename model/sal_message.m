@@ -8,7 +8,10 @@
 
 const
   CLUSTER_COUNT : 3;
-  QUEUE_SLOTS   : 5;
+  -- Four requesters and one cluster issuing again behind its own request
+  -- that waits for the acknowledge need five slots. Four keep the run
+  -- within five minutes, and an issue waits while the queue is full.
+  QUEUE_SLOTS   : 4;
   OWED_SLOTS    : 2;
   PORT_SLOTS    : 1;
 
@@ -574,6 +577,7 @@ end;
 ruleset c : Cluster; op : Opcode do
   rule "cluster issues request"
     !clusters[c].pending & may_issue(clusters[c].state, op)
+    & queue_count < QUEUE_SLOTS
   ==>
   var
     entry : Requester;
@@ -713,6 +717,7 @@ endruleset;
 ruleset op : Opcode do
   rule "io issues request"
     !io.pending & (op = READ_ONCE | op = WRITE_UNIQUE)
+    & queue_count < QUEUE_SLOTS
   ==>
   var
     entry : Requester;
