@@ -1698,9 +1698,15 @@ Table 27 gives the terms of the bounds under these conditions.
    * - ``S``
      - 259
      - Sum of the seven terms above
+   * - ``S_D``
+     - 372
+     - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 5``
    * - ``t_X``
      - 8
      - sal_mbd answer once its last condition is met
+   * - ``t_R``
+     - 109
+     - ``4 x O + t_C`` with DVM traffic, ``t_C = t_S + DVM_SLOTS + L_S``
    * - ``t_V``
      - 72
      - One DVM snoop round, ``2 x L_S + 8``
@@ -1708,11 +1714,8 @@ Table 27 gives the terms of the bounds under these conditions.
      - 144
      - DVM jobs ahead in sal_mbd, ``2 x t_V``
    * - ``t_DVM``
-     - 224
-     - ``t_J + t_V + t_X``
-   * - ``S_D``
-     - 367
-     - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S)``
+     - 333
+     - ``t_J + t_V + t_X + t_R``
 
 Table 28 gives each bound under these conditions beside the 2,000-cycle
 requirement, which the hammer tests measure from the first VALID. The
@@ -1745,31 +1748,31 @@ barrier and DVM rows are derived in section 6.4.
      - 2,000
    * - Cluster request with DVM traffic
      - ``T(0)`` with ``S_D``
-     - 2,609
+     - 2,644
      - 2,000
    * - Memory barrier of a cluster
      - ``W + t_A + (N + 1) x S + t_X``
-     - 1,861, and 2,617 with DVM traffic
+     - 1,861, and 2,652 with DVM traffic
      - 2,000
    * - Synchronization barrier of a cluster
      - Memory barrier ``+ t_Q + t_M``
-     - 1,944, and 2,700 with DVM traffic
+     - 1,944, and 2,735 with DVM traffic
      - 2,000
    * - DVM message, none of its cluster ahead
      - ``3 x t_A + t_DVM``
-     - 260
+     - 369
      - 2,000
    * - DVM Sync, to its R beat
      - ``3 x t_A + t_DVM``
-     - 260
+     - 369
      - 2,000
    * - DVM Sync, to the CR of its ``SNP_DVM_COMPLETE``
-     - ``2 x (3 x t_A + t_J + t_V) + L_D``
-     - 536
+     - ``2 x (3 x t_A + t_J + t_V) + L_D + t_X + t_R``
+     - 653
      - 2,000
    * - DVM Complete
-     - ``3 x t_A + 2 x t_X``
-     - 52
+     - ``3 x t_A + 2 x (t_X + t_R)``
+     - 270
      - 2,000
 
 The hammer test measures the maximum over all requests from the first VALID
@@ -1810,15 +1813,18 @@ within ``S`` and has its B within ``t_Q + t_M`` of that, which ``T_SB`` also
 covers.
 
 **DVM messages and Syncs.** sal_mbd forwards a message or Sync as one DVM
-job. The job waits in sal_mbd behind the DVM jobs of the other sources, at
-most ``3 x NUM_CLUSTERS - 1`` of them, which the snoop engine takes
-``DVM_SLOTS`` at a time, so it is taken within
+job. Each cluster has three sources of DVM jobs (its message, its Sync and
+the ``SNP_DVM_COMPLETE`` of its Sync), and a job waits in sal_mbd behind at
+most one job of every other source. The snoop engine holds ``DVM_SLOTS``
+(4) DVM jobs at a time, so a job is taken within
 ``t_J = (ceil(3 x NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that has
 waited one cycle in the snoop engine withholds the queue room of its targets
 from new line jobs, so at most one more line job joins those queues ahead of
 it. Its wait for room is then at most one answer from each target, and its
-snoops are answered within ``t_V = 2 x L_S + 8``. The R beat follows within ``t_X``. With
-``t_DVM = t_J + t_V + t_X``, a message takes
+snoops are answered within ``t_V = 2 x L_S + 8``. The R beat is then offered
+within ``t_X`` and waits for the R channel of its port at most ``t_R``, the
+beats of the other responses of the port and one collation hold
+(``4 x O + t_C``). With ``t_DVM = t_J + t_V + t_X + t_R``, a message takes
 
 ``T_DM = 3 x t_A + (j + 1) x t_DVM``
 
@@ -1828,24 +1834,28 @@ handshake of its beat, and a message that finds the record busy waits in the
 request register that sal_mbd keeps for its port, where it holds back no
 other port. A Sync is refused, not held, while its cluster has
 another outstanding (section 4.8), so its R beat comes within
-``3 x t_A + t_DVM``. Its ``SNP_DVM_COMPLETE`` is sent once the last target's
-DVM Complete has arrived, as one more DVM job, so the CR of that snoop comes
-within ``3 x t_A + t_J + t_V`` of the first VALID of that DVM Complete.
+``3 x t_A + t_DVM``. Its snoops are answered within ``3 x t_A + t_J + t_V``
+of its first VALID, and each target sends DVM Complete within ``L_D`` of
+that. The ``SNP_DVM_COMPLETE`` is sent once the last DVM Complete has been
+taken, as one more DVM job, so its CR comes within
+``3 x t_A + t_X + t_R + t_J + t_V`` of the first VALID of that DVM Complete.
 
-**DVM Complete.** A DVM Complete is answered with one R beat within ``t_X``
-of reaching sal_mbd, after the R handshake of the previous DVM Complete of
-its cluster, so it takes ``T_DC = 3 x t_A + 2 x t_X``. A cluster may send it
-while its own barrier is outstanding (requester rule 8), so a Sync of another
-cluster never waits for that barrier.
+**DVM Complete.** sal_mbd takes a DVM Complete once the R beat of the
+previous DVM Complete of its cluster has been handshaken, within
+``t_X + t_R``, and answers it with one R beat in the same time, so it takes
+``T_DC = 3 x t_A + 2 x (t_X + t_R)``. A cluster may send it while its own
+barrier is outstanding (requester rule 8), so a Sync of another cluster
+never waits for that barrier.
 
 **Line requests with DVM traffic.** DVM snoops share the snoop queues and the
 in-flight limit with line snoops. Each snoop round of a line request can wait
 for up to ``DVM_SLOTS`` DVM snoops in the AC queue and for one answer to free
 an in-flight slot, which adds ``DVM_SLOTS + L_S`` to ``t_S`` and to ``t_C``.
-``S`` then becomes ``S_D = S + 3 x (DVM_SLOTS + L_S)``, and every line request
-bound takes ``S_D`` in place of ``S``. The owed R beats of sal_mbd add at
-most four cycles to the ``4 x O`` term of a cluster, which the rounding of
-``t_X`` covers.
+The R beats that sal_mbd owes a cluster, at most one each for a barrier
+half, a message, a Sync, a DVM Complete and an error response, add up to 5
+cycles to its ``4 x O`` term. ``S`` then becomes
+``S_D = S + 3 x (DVM_SLOTS + L_S) + 5``, and every line request bound takes
+``S_D`` in place of ``S``.
 
 7 Race rules
 ============

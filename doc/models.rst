@@ -41,9 +41,10 @@ of the model.
        snoops and it collates every answer before it completes, so one slot
        is enough, and a message sent into a full slot is an error.
    * - Line queue
-     - Requesters in arrival order, up to five. A cluster that has taken its
+     - Requesters in arrival order, up to four. A cluster that has taken its
        response may issue again while its previous request still waits for
-       the acknowledge at the head.
+       the acknowledge at the head. A requester does not issue while the
+       queue is full.
    * - Filter entry
      - Three presence bits and the unique hint, updated at lookup as
        sections 4.2 to 4.6 give, with the one-holder rule. The holder
@@ -129,6 +130,11 @@ another check covers it:
 - Beats and strobes, since data is one bit per copy.
 - More than one line, and with it same-ID order and filter victims, which
   the pipeline model covers.
+- A fifth request in the line queue. All three clusters and the I/O
+  requester can be queued together, but a cluster that has taken its
+  response cannot then issue again until an entry leaves. The queue had
+  five slots until the run grew past five minutes on a loaded machine, and
+  four slots take about two thirds of the states.
 
 2 Pipeline model
 ================
