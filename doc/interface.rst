@@ -1843,9 +1843,12 @@ taken, as one more DVM job, so its CR comes within
 **DVM Complete.** sal_mbd takes a DVM Complete once the R beat of the
 previous DVM Complete of its cluster has been handshaken, within
 ``t_X + t_R``, and answers it with one R beat in the same time, so it takes
-``T_DC = 3 x t_A + 2 x (t_X + t_R)``. A cluster may send it while its own
-barrier is outstanding (requester rule 8), so a Sync of another cluster
-never waits for that barrier.
+``T_DC = 3 x t_A + 2 x (t_X + t_R)``. A DVM Complete that finds a message of
+its own cluster waiting for its record in the sal_mbd request register of the
+port waits for that message to be taken too, which adds at most ``t_DVM``. A
+cluster may send DVM Complete while its own barrier is outstanding
+(requester rule 8), so a Sync of another cluster never waits for that
+barrier.
 
 **Line requests with DVM traffic.** DVM snoops share the snoop queues and the
 in-flight limit with line snoops. Each snoop round of a line request can wait
