@@ -1271,7 +1271,7 @@ responses like any other.
        every posted write owed by the requests that the port issued before
        it. It may also wait for posted writes of other ports and of filter
        victims that are outstanding when it reaches sal_mbd, at most
-       ``t_A`` after its handshake (section 6.2), but never for a posted
+       ``t_B`` after its handshake (section 6.4), but never for a posted
        write that another port or a victim comes to owe later.
    * - DVM message
      - Sent as ``SNP_DVM_MESSAGE`` to the others. One dataless R beat follows
@@ -1295,11 +1295,11 @@ A Sync stops counting against its originator at the CR handshake of its
 or at the R handshake of the Sync if that comes later. Call that cycle ``E``.
 A new Sync from that cluster whose AR handshake is at ``E`` or later is
 accepted. sal_mbd decides on the new Sync when it arrives there, between 3
-and ``t_A`` cycles after its handshake (section 6.2), so a Sync handshaken
+and ``t_B`` cycles after its handshake (section 6.4), so a Sync handshaken
 shortly before ``E`` may be accepted or refused, and the outcome is free. The
-window is the ``t_A - 1`` cycles before ``E`` when ``E`` is the CR handshake
-and the ``t_A - 2`` cycles before ``E`` when it is the R handshake, which is
-11 and 10 cycles at full size. A Sync to be refused also waits in sal_mbd
+window is the ``t_B - 1`` cycles before ``E`` when ``E`` is the CR handshake
+and the ``t_B - 2`` cycles before ``E`` when it is the R handshake, which is
+17 and 16 cycles at full size. A Sync to be refused also waits in sal_mbd
 until the one error register of sal_mbd is free, and the window grows by
 that wait, which arises only while second barriers or Syncs of other ports
 are refused at the same time. With no other request at the ingress and no
@@ -1698,6 +1698,9 @@ Table 27 gives the terms of the bounds under these conditions.
    * - ``S``
      - 259
      - Sum of the seven terms above
+   * - ``t_B``
+     - 18
+     - ``t_A`` + 6 other ports, each a second cycle
    * - ``S_D``
      - 372
      - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 5``
@@ -1751,28 +1754,28 @@ barrier and DVM rows are derived in section 6.4.
      - 2,644
      - 2,000
    * - Memory barrier of a cluster
-     - ``W + t_A + (N + 1) x S + t_X``
-     - 1,861, and 2,652 with DVM traffic
+     - ``W_B + t_A + (N + 1) x S + t_X``
+     - 1,873, and 2,664 with DVM traffic
      - 2,000
    * - Synchronization barrier of a cluster
      - Memory barrier ``+ t_Q + t_M``
-     - 1,944, and 2,735 with DVM traffic
+     - 1,956, and 2,747 with DVM traffic
      - 2,000
    * - DVM message, none of its cluster ahead
-     - ``3 x t_A + t_DVM``
-     - 369
+     - ``3 x t_B + t_DVM``
+     - 387
      - 2,000
    * - DVM Sync, to its R beat
-     - ``3 x t_A + t_DVM``
-     - 369
+     - ``3 x t_B + t_DVM``
+     - 387
      - 2,000
    * - DVM Sync, to the CR of its ``SNP_DVM_COMPLETE``
-     - ``2 x (3 x t_A + t_J + t_V) + L_D + t_X + t_R``
-     - 653
+     - ``2 x (3 x t_B + t_J + t_V) + L_D + t_X + t_R``
+     - 689
      - 2,000
    * - DVM Complete
-     - ``3 x t_A + 2 x (t_X + t_R)``
-     - 270
+     - ``3 x t_B + 2 x (t_X + t_R)``
+     - 288
      - 2,000
 
 The hammer test measures the maximum over all requests from the first VALID
@@ -1782,11 +1785,14 @@ handshake.
 6.4 Barrier and DVM bounds
 --------------------------
 
-Barriers and DVM requests reach sal_mbd through the address register and the
-admission path like line requests, so they take ``W + t_A`` from their first
-VALID. Rule R6 never holds a cluster request, and no request waits at the
-ingress behind a held one, so nothing else stops a barrier or DVM request at
-the ingress.
+Barriers and DVM requests leave the address register through the barrier and
+DVM register of the ingress, which takes a request at most every other
+cycle, into a request register that sal_mbd keeps for each port. A barrier or
+DVM request therefore reaches sal_mbd within
+``t_B = t_A + (NUM_PORTS - 1)`` of entering its address register, and enters
+the address register within ``W_B = 2 x t_B + t_W`` of its first VALID. Rule
+R6 never holds a cluster request, and no request waits at the ingress behind
+a held one, so nothing else stops a barrier or DVM request at the ingress.
 sal_mbd keeps the barrier, DVM message, Sync and DVM Complete of each port
 apart. A request of one port waits only for earlier barrier or DVM requests
 of its own port, never for those of another port.
@@ -1796,7 +1802,7 @@ every request that its port handshook before it has sent its response. Those
 requests have entered their address register by then, so the barrier takes
 at most
 
-``T_MB = W + max(T_E) + t_X``
+``T_MB = W_B + max(T_E) + t_X``
 
 where ``T_E`` is the bound of an earlier request of the port counted from its
 address register, ``t_A + m x (t_A + (N + 1) x S) + (N + 1) x S`` for a line
@@ -1826,7 +1832,7 @@ within ``t_X`` and waits for the R channel of its port at most ``t_R``, the
 beats of the other responses of the port and one collation hold
 (``4 x O + t_C``). With ``t_DVM = t_J + t_V + t_X + t_R``, a message takes
 
-``T_DM = 3 x t_A + (j + 1) x t_DVM``
+``T_DM = 3 x t_B + (j + 1) x t_DVM``
 
 where ``j`` is the number of DVM messages of its cluster still outstanding at
 its first VALID. The record of a message is reused only after the R
@@ -1834,16 +1840,16 @@ handshake of its beat, and a message that finds the record busy waits in the
 request register that sal_mbd keeps for its port, where it holds back no
 other port. A Sync is refused, not held, while its cluster has
 another outstanding (section 4.8), so its R beat comes within
-``3 x t_A + t_DVM``. Its snoops are answered within ``3 x t_A + t_J + t_V``
+``3 x t_B + t_DVM``. Its snoops are answered within ``3 x t_B + t_J + t_V``
 of its first VALID, and each target sends DVM Complete within ``L_D`` of
 that. The ``SNP_DVM_COMPLETE`` is sent once the last DVM Complete has been
 taken, as one more DVM job, so its CR comes within
-``3 x t_A + t_X + t_R + t_J + t_V`` of the first VALID of that DVM Complete.
+``3 x t_B + t_X + t_R + t_J + t_V`` of the first VALID of that DVM Complete.
 
 **DVM Complete.** sal_mbd takes a DVM Complete once the R beat of the
 previous DVM Complete of its cluster has been handshaken, within
 ``t_X + t_R``, and answers it with one R beat in the same time, so it takes
-``T_DC = 3 x t_A + 2 x (t_X + t_R)``. A DVM Complete that finds a message of
+``T_DC = 3 x t_B + 2 x (t_X + t_R)``. A DVM Complete that finds a message of
 its own cluster waiting for its record in the sal_mbd request register of the
 port waits for that message to be taken too, which adds at most ``t_DVM``. A
 cluster may send DVM Complete while its own barrier is outstanding
