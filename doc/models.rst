@@ -373,13 +373,13 @@ with them, and the specification must state them.
 4 Results
 =========
 
-Table 6 gives the results measured by ``make model``. The two models run on
-two threads. The counterexample runs use one thread, so that each stops at the
-same first error every time. Each run is limited to 300 s. The whole target
-took 408 s on a machine shared with other builds (load average about 19 on
-eight cores), where each run takes up to twice as long as on an idle machine.
-On an idle machine the message model took 132 s and the pipeline model 59 s,
-before line-ordered admission and rule R7 were added.
+Table 6 gives the results of ``taskset -c 0,1 nice make model``, which keeps
+the whole target on two cores. The two models run on two threads. The
+counterexample runs use one thread, so that each stops at the same first
+error every time. Each run is limited to 300 s. The whole target took 503 s
+on a machine shared with other builds (load average about 30 on eight
+cores). On an idle machine the message model took 132 s and the pipeline
+model 59 s, before the cuts and rules of this version.
 
 .. list-table:: Table 6. Model results
    :header-rows: 1
@@ -391,56 +391,62 @@ before line-ordered admission and rule R7 were added.
      - Time
      - Outcome
    * - Message model
-     - 6,611,500
-     - 18,319,314
-     - 198 s
+     - 4,412,630
+     - 12,906,042
+     - 229 s
      - No error
    * - Pipeline model
-     - 2,021,877
-     - 6,690,851
-     - 100 s
+     - 1,461,912
+     - 4,410,684
+     - 131 s
      - No error
    * - Message model without ``KEEP_WRITER_PRESENCE``
-     - 68,842
-     - 128,471
+     - 56,442
+     - 103,671
      - 1 s
      - Counterexample
    * - Message model without ``RELEASE_AFTER_TAKE``
-     - 17,907
-     - 31,082
-     - 0 s
-     - Counterexample
-   * - Message model without ``CLEAN_UNIQUE_KEEPS_COPY``
-     - 738,337
-     - 1,559,542
-     - 19 s
-     - Counterexample
-   * - Message model without ``HOLD_UNTIL_ACK``
-     - 9,775
-     - 18,664
+     - 12,957
+     - 24,932
      - 1 s
      - Counterexample
+   * - Message model without ``CLEAN_UNIQUE_KEEPS_COPY``
+     - 555,997
+     - 1,155,682
+     - 17 s
+     - Counterexample
+   * - Message model without ``HOLD_UNTIL_ACK``
+     - 9,415
+     - 18,304
+     - 0 s
+     - Counterexample
    * - Pipeline model without ``VICTIM_AHEAD_OF_IDLE``
-     - 573,529
-     - 1,631,351
-     - 29 s
+     - 352,155
+     - 910,845
+     - 23 s
      - Counterexample
    * - Pipeline model without ``VICTIM_BEHIND_STARTED``
-     - 96,240
-     - 222,189
+     - 68,346
+     - 134,256
      - 3 s
      - Counterexample
    * - Pipeline model without ``ADMIT_IN_LINE_ORDER``
-     - 8,913
-     - 15,775
+     - 6,378
+     - 8,782
+     - 0 s
+     - Counterexample
+   * - Pipeline model without ``HOLD_OVER_LINE_LIMIT``
+     - 71
+     - 145
      - 0 s
      - Counterexample
 
-The pipeline model reaches the same states as before line-ordered admission
-and rule R7 were added. Ports are symmetric, so two waiting requests of two
-ports give one state, and a writeback that would have passed an older request
-of its line leaves a state that is also reached when the writeback arrives
-first.
+The message model with a line queue of five slots reached 6,490,000 states
+in 300 s on the same loaded machine and was stopped there, which is why the
+queue now has four. The pipeline model with a port of its own in every
+tracker, beside the ID stream, passed 3,650,000 states in 300 s without
+ending. Each port now sends with one ID, which gives the 1,461,912 states
+above.
 
 Table 7 gives the runs with a rule removed that find nothing, made with
 ``make -C model relaxed`` on one thread. The first three rows were measured
