@@ -1864,7 +1864,11 @@ The R beats that sal_mbd owes a cluster, at most one each for a barrier
 half, a message, a Sync, a DVM Complete and an error response, add up to 5
 cycles to its ``4 x O`` term. ``S`` then becomes
 ``S_D = S + 3 x (DVM_SLOTS + L_S) + 5``, and every line request bound takes
-``S_D`` in place of ``S``.
+``S_D`` in place of ``S``. A line request that finds a barrier or DVM request of its
+own port ahead of it at the ingress waits ``t_B`` instead of ``t_A`` for it,
+plus up to ``t_DVM`` for each earlier DVM message of the port whose record
+that request waits for. Table 28 gives the bound of a cluster request with
+no DVM request of its own ahead.
 
 7 Race rules
 ============
