@@ -1644,8 +1644,9 @@ At most 4 x 8 + 3 x 8 = 56 requests are then outstanding, which is
 has a same-ID predecessor, and the eight lines fall in different filter sets,
 so no filter victim is made on them.
 
-The barrier and DVM bounds of section 6.4 are evaluated under the same
-conditions with DVM traffic added. Every cluster may then keep DVM messages
+The bounds of section 6.4 are evaluated with the line traffic of the hammer
+test, and with DVM traffic added where Table 28 says so. Every cluster may
+then keep DVM messages
 and a Sync outstanding at the rate that requester rule 9 allows, answers DVM
 snoops within 32 cycles like other snoops, and sends each DVM Complete within
 32 cycles (``L_D``) of the CR of the ``SNP_DVM_SYNC`` that asks for it.
