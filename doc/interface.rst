@@ -1645,11 +1645,11 @@ has a same-ID predecessor, and the eight lines fall in different filter sets,
 so no filter victim is made on them.
 
 The bounds of section 6.4 are evaluated with the line traffic of the hammer
-test, and with DVM traffic added where Table 28 says so. Every cluster may
-then keep DVM messages
-and a Sync outstanding at the rate that requester rule 9 allows, answers DVM
-snoops within 32 cycles like other snoops, and sends each DVM Complete within
-32 cycles (``L_D``) of the CR of the ``SNP_DVM_SYNC`` that asks for it.
+test, and with DVM traffic added for the DVM rows of Table 28 and where it
+says so. Every cluster may then keep DVM messages and a Sync outstanding at
+the rate that requester rule 9 allows, answers DVM snoops within 32 cycles
+like other snoops, and sends each DVM Complete within 32 cycles (``L_D``) of
+the CR of the ``SNP_DVM_SYNC`` that asks for it.
 
 Table 27 gives the terms of the bounds under these conditions.
 
