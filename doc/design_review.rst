@@ -534,10 +534,10 @@ did not fail and is kept as a test.
        of C0 needs room for two jobs in every cluster's snoop queue, while
        line jobs need room for one, so line jobs created after the message
        keep taking the space it waits for.
-     - Medium
-     - A DVM job that waits in the snoop engine is taken before any further
-       line job, and a line job needs room only in the snoop queues of its
-       own targets. Section 6.4 bounds the message.
+     - None shown
+     - A DVM job that has waited a cycle withholds the queue room of its
+       targets from new line jobs, and a line job needs room only in the
+       snoop queues of its own targets. Section 6.4 bounds the message.
      - review3_dvm_behind_snoop_stream (make test) checks the message against
        the section 6.4 bound for its terms. Before the fix it waited 1,187
        cycles while C1 answered 63 line snoops, where the twelve snoops
