@@ -449,11 +449,9 @@ ending. Each port now sends with one ID, which gives the 1,461,912 states
 above.
 
 Table 7 gives the runs with a rule removed that find nothing, made with
-``make -C model relaxed`` on one thread. The first three rows were measured
-on an idle machine before line-ordered admission and rule R7 were added, and
-have not been repeated since. The last row was measured on the loaded machine
-with the time limit raised (``LIMIT=1200``), because two requests of one port
-may then wait together and the state count almost doubles.
+``make -C model relaxed`` on one thread and two cores of the same loaded
+machine, with the time limit raised (``LIMIT=1200``). Without rule R7 two
+requests of one port may wait together, and the state count almost doubles.
 
 .. list-table:: Table 7. Runs with a rule removed and no error
    :header-rows: 1
@@ -465,24 +463,24 @@ may then wait together and the state count almost doubles.
      - Time
      - Outcome
    * - Pipeline model without ``START_AFTER_PREDECESSOR``
-     - 2,015,321
-     - 6,505,207
-     - 118 s
+     - 1,456,991
+     - 4,398,539
+     - 133 s
      - No error
    * - Pipeline model without ``CAP_WRITEBACKS``
-     - 2,021,877
-     - 6,522,659
-     - 117 s
+     - 1,461,912
+     - 4,410,684
+     - 118 s
      - No error
    * - Pipeline model without ``CLOSE_SET_FOR_VICTIM``
-     - 2,021,877
-     - 6,522,659
-     - 115 s
+     - 1,461,912
+     - 4,410,684
+     - 114 s
      - No error
    * - Pipeline model without ``ONE_REQUEST_PER_PORT``
-     - 3,905,133
-     - 12,768,319
-     - 840 s
+     - 2,767,713
+     - 8,345,295
+     - 215 s
      - No error
 
 5 Counterexamples
