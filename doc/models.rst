@@ -166,7 +166,7 @@ model.
        chained.
    * - Tracker table
      - Four trackers, two of them reserved and one of those for victims
-       only. A tracker holds its kind, line, stream, phase, age rank, line
+       only. A tracker holds its kind, line, port, phase, age rank, line
        queue link and ID predecessor link.
    * - Admission
      - One request per cycle, the oldest admissible. Ordinary and
@@ -223,8 +223,8 @@ Table 4 lists the properties checked in every reachable state.
      - A tracker other than a victim starts only when no older tracker
        other than a victim waits on its line.
    * - Same-ID response order
-     - A tracker responds only when every older tracker of its stream has
-       responded.
+     - An ordinary or non-snooping tracker responds only when every older
+       one of its port has responded.
    * - Victims leave no stale miss
      - An allocating lookup never misses on a line that a cluster may still
        hold. The checker marks a line when a lookup allocates or hits it and
