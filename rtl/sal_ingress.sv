@@ -133,7 +133,7 @@ module sal_ingress
 
   // Rule R7 leaves a port one address request in its slot. An AR and an AW
   // taken in the same cycle put the AW in the hold register, which admission
-  // and line order see only once it has moved into the slot.
+  // sees only once it has moved into the slot.
   logic                                                active_r;
   logic           [NUM_PORTS-1:0]                      slot_valid_r;
   logic           [NUM_PORTS-1:0]                      slot_is_write_r;
@@ -268,7 +268,7 @@ module sal_ingress
   logic             [NUM_PORTS-1:0] waiting;
   logic             [NUM_PORTS-1:0] port_in_admit;
   logic             [NUM_PORTS-1:0] port_in_barrier;
-  logic             [NUM_PORTS-1:0] line_blocked;
+  logic             [NUM_PORTS-1:0] writeback_blocked;
 
   logic                             presented_writeback;
   logic                             ordinary_fits;
@@ -352,7 +352,7 @@ module sal_ingress
     // enter the snapshot.
     assign base_ok = slot_valid_r[port] && !line_full_mask_r[port] && !port_in_admit[port] &&
         (!slot_is_write_r[port] || w_job_room[port]) &&
-        (class_mbd[port] || (!line_blocked[port] && !port_in_barrier[port]));
+        (class_mbd[port] || !port_in_barrier[port]);
 
     always_comb begin
       if (class_mbd[port]) begin
@@ -364,8 +364,8 @@ module sal_ingress
       end
     end
 
-    assign eligible[port] = base_ok && class_ok;
-    assign waiting[port]  = base_ok && class_ordinary[port] && !ordinary_fits;
+    assign eligible[port] = base_ok && class_ok && !(class_writeback[port] && writeback_blocked[port]);
+    assign waiting[port] = base_ok && class_ordinary[port] && !ordinary_fits;
   end
 
   // ==========================================================================
@@ -396,27 +396,26 @@ module sal_ingress
   );
 
   // ==========================================================================
-  // Line order
+  // Writebacks behind a tracker wait
   // ==========================================================================
 
-  // A line request waits while an older request to the same line is still in
-  // a buffer, so a request held by R6 keeps its place. Each pair of ports
-  // compares its lines once.
-  logic [NUM_PORTS-1:0]                      pending_valid;
-  logic [NUM_PORTS-1:0][LINE_ADDR_WIDTH-1:0] pending_line;
+  // A writeback may take a reserved tracker, so it could pass an older
+  // request of its line that waits for an ordinary one. It waits instead.
+  // Only requests waiting for a tracker are compared, so no request waits
+  // behind one held by R6. Each pair of ports compares its lines once.
+  logic [NUM_PORTS-1:0][LINE_ADDR_WIDTH-1:0] slot_line;
   logic [NUM_PORTS-1:0][      NUM_PORTS-1:0] same_line;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      pending_valid[port] = slot_valid_r[port] && !class_mbd[port];
-      pending_line[port]  = slot_r[port].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+      slot_line[port] = slot_r[port].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
     end
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_line
     for (genvar other = 0; other < NUM_PORTS; other++) begin : g_other
       if (other > port) begin : g_compare
-        assign same_line[port][other] = pending_line[port] == pending_line[other];
+        assign same_line[port][other] = slot_line[port] == slot_line[other];
       end else if (other < port) begin : g_mirror
         assign same_line[port][other] = same_line[other][port];
       end else begin : g_self
@@ -428,7 +427,7 @@ module sal_ingress
   // Bit other of port_older[port] is set when that port's entry is older
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      line_blocked[port] = (pending_valid & port_older[port] & same_line[port]) != '0;
+      writeback_blocked[port] = (waiting & port_older[port] & same_line[port]) != '0;
     end
   end
 
@@ -482,7 +481,10 @@ module sal_ingress
   assign o_admit_valid = admit_valid_r;
   assign o_admit       = admit_r;
 
-  // R6 refusal: the port sleeps until its request on the line releases it
+  // R6 refusal: the port sleeps until its request on the line releases it.
+  // A held request keeps no place in its line, so requests of other ports to
+  // the line pass it and it joins the tail of the line queue once woken. It
+  // keeps its age, so that only requests older than it can be chosen first.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_full_mask_r <= '0;
@@ -650,9 +652,53 @@ module sal_ingress
     admit_valid_r |-> !port_in_barrier[admit_r.port])
   else $error("sal_ingress: admission while a barrier of its port waits for sal_mbd");
 
+  // R6 holds and wakes
+  logic [NUM_PORTS-1:0] woken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      woken_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (pop[port]) begin
+          woken_r[port] <= 1'b0;
+        end else if (i_port_release[port] &&
+                     (line_full_mask_r[port] || (admit_refuse && admit_r.port == PORT_WIDTH'(port)))) begin
+          woken_r[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_release_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_port_release[port] |-> line_full_mask_r[port] ||
+                               (admit_refuse && admit_r.port == PORT_WIDTH'(port)))
+    else $error("sal_ingress: R6 release of port %0d without a refusal", port);
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    admit_valid_r |-> !line_blocked[admit_r.port])
-  else $error("sal_ingress: admission ahead of an older request to its line");
+    admit_refuse |-> 32'(admit_r.port) >= NUM_CLUSTERS && admit_r.error == ERR_NONE)
+  else $error("sal_ingress: R6 refusal of a cluster or failed request");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_refuse |-> !woken_r[admit_r.port])
+  else $error("sal_ingress: request refused again after its R6 wake");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (line_full_mask_r & ~slot_valid_r) == '0)
+  else $error("sal_ingress: R6 hold on a port with no request");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (line_full_mask_r & (winner | pop | port_in_admit)) == '0)
+  else $error("sal_ingress: request held by R6 chosen or admitted");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_hold_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) line_full_mask_r[port] |=> $stable(
+        slot_r[port]
+    ) && $stable(
+        slot_is_write_r[port]
+    ))
+    else $error("sal_ingress: request of port %0d changed while held by R6", port);
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop & ~slot_valid_r) == '0)
   else $error("sal_ingress: pop from an empty buffer");
