@@ -212,7 +212,8 @@ module sal_home_node
 
   // Snoop jobs
   logic                                       snoop_job_valid;
-  logic                                       snoop_job_ready;
+  logic              [NUM_CLUSTERS-1:0]       snoop_room;
+  logic              [NUM_CLUSTERS-1:0]       snoop_room_2;
   sal_snoop_job_t                             snoop_job;
   logic                                       snoop_done_valid;
   sal_snoop_done_t                            snoop_done;
@@ -356,7 +357,8 @@ module sal_home_node
     .o_victim_grant        (victim_grant),
     .o_victim_placed       (victim_placed),
     .o_snoop_job_valid     (snoop_job_valid),
-    .i_snoop_job_ready     (snoop_job_ready),
+    .i_snoop_room          (snoop_room),
+    .i_snoop_room_2        (snoop_room_2),
     .o_snoop_job           (snoop_job),
     .i_snoop_done_valid    (snoop_done_valid),
     .i_snoop_done          (snoop_done),
@@ -375,6 +377,8 @@ module sal_home_node
     .o_stream_valid        (stream_valid),
     .i_stream_ready        (stream_ready),
     .i_stream_room         (stream_room),
+    .i_mbd_stream_valid    (mbd_stream_valid),
+    .i_mbd_stream_port     (mbd_stream.port),
     .o_stream              (stream),
     .o_stream_final        (stream_final),
     .o_stream_error        (stream_error),
@@ -449,7 +453,8 @@ module sal_home_node
     .o_cd_ready         (o_cluster_cd_ready),
     .i_cd               (i_cluster_cd),
     .i_job_valid        (snoop_job_valid),
-    .o_job_ready        (snoop_job_ready),
+    .o_job_room         (snoop_room),
+    .o_job_room_2       (snoop_room_2),
     .i_job              (snoop_job),
     .o_done_valid       (snoop_done_valid),
     .o_done             (snoop_done),

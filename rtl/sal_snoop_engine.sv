@@ -23,7 +23,8 @@ module sal_snoop_engine
     output logic            [     NUM_CLUSTERS-1:0] o_cd_ready,
     input  sal_cd_t         [     NUM_CLUSTERS-1:0] i_cd,
     input  logic                                    i_job_valid,
-    output logic                                    o_job_ready,
+    output logic            [     NUM_CLUSTERS-1:0] o_job_room,
+    output logic            [     NUM_CLUSTERS-1:0] o_job_room_2,
     input  sal_snoop_job_t                          i_job,
     output logic                                    o_done_valid,
     output sal_snoop_done_t                         o_done,
@@ -59,6 +60,7 @@ module sal_snoop_engine
 
   localparam logic [QUEUE_COUNT_BITS-1:0] QUEUE_FULL = QUEUE_COUNT_BITS'(QUEUE_DEPTH);
   localparam logic [QUEUE_COUNT_BITS-1:0] QUEUE_ROOM_2 = QUEUE_COUNT_BITS'(QUEUE_DEPTH - 2);
+  localparam logic [QUEUE_COUNT_BITS-1:0] QUEUE_ROOM_3 = QUEUE_COUNT_BITS'(QUEUE_DEPTH - 3);
   localparam logic [FLIGHT_BITS-1:0] FLIGHT_LIMIT = FLIGHT_BITS'(SNOOPS_IN_FLIGHT);
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
 
@@ -92,7 +94,12 @@ module sal_snoop_engine
   logic                           running_r;
   logic       [ NUM_CLUSTERS-1:0] queue_room_1;
   logic       [ NUM_CLUSTERS-1:0] queue_room_2;
+  logic       [ NUM_CLUSTERS-1:0] queue_room_3;
   logic       [  DVM_SLOT_BITS:0] dvm_count_r;
+  logic                           dvm_slot_free;
+  logic                           dvm_wait_r;
+  logic       [ NUM_CLUSTERS-1:0] dvm_wait_targets_r;
+  logic       [ NUM_CLUSTERS-1:0] dvm_hold;
   logic                           job_accept;
   logic                           dvm_accept;
   logic       [ NUM_CLUSTERS-1:0] job_targets;
@@ -108,25 +115,50 @@ module sal_snoop_engine
     end
   end
 
-  assign o_job_ready       = running_r && &queue_room_1;
-  assign o_dvm_job_ready   = running_r && &queue_room_2 && 32'(dvm_count_r) < DVM_SLOTS;
+  // Line jobs are never refused, so room is given from registers. A job from
+  // a filter response is offered at once and needs one slot, and a job picked
+  // into the table's output register is offered a cycle later and needs two.
+  assign o_job_room   = {NUM_CLUSTERS{running_r}} & queue_room_1 & ~dvm_hold;
+  assign o_job_room_2 = {NUM_CLUSTERS{running_r}} & queue_room_2 & ~dvm_hold;
 
-  assign job_accept        = i_job_valid && o_job_ready;
-  assign dvm_accept        = i_dvm_job_valid && o_dvm_job_ready;
+  // DVM job wait
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dvm_wait_r         <= 1'b0;
+      dvm_wait_targets_r <= '0;
+    end else begin
+      dvm_wait_r         <= i_dvm_job_valid && !dvm_accept;
+      dvm_wait_targets_r <= i_dvm_job.targets[NUM_CLUSTERS-1:0];
+    end
+  end
+
+  // A DVM job that has waited a cycle with a free slot withholds the room of
+  // its targets from new line jobs, so at most the one job the table has
+  // already loaded joins those queues ahead of it. A DVM job on its first
+  // cycle needs room for itself and two line jobs in every queue.
+  assign dvm_slot_free = 32'(dvm_count_r) < DVM_SLOTS;
+  assign dvm_hold = {NUM_CLUSTERS{dvm_wait_r && dvm_slot_free}} & dvm_wait_targets_r;
+
+  assign o_dvm_job_ready = running_r && dvm_slot_free &&
+                           (dvm_wait_r ? (dvm_wait_targets_r & ~queue_room_2) == '0 :
+                                         &queue_room_3);
+
+  assign job_accept = i_job_valid;
+  assign dvm_accept = i_dvm_job_valid && o_dvm_job_ready;
 
   // A line snoop decided before its target left the domain is dropped for
   // that target here. The drained status counts only what reached this unit.
-  assign job_targets       = i_job.targets[NUM_CLUSTERS-1:0] & i_in_domain;
+  assign job_targets = i_job.targets[NUM_CLUSTERS-1:0] & i_in_domain;
 
   assign line_entry.is_dvm = 1'b0;
-  assign line_entry.id     = i_job.tracker;
-  assign line_entry.addr   = {i_job.line, i_job.first_beat, 4'b0};
-  assign line_entry.snoop  = i_job.snoop;
+  assign line_entry.id = i_job.tracker;
+  assign line_entry.addr = {i_job.line, i_job.first_beat, 4'b0};
+  assign line_entry.snoop = i_job.snoop;
 
-  assign dvm_entry.is_dvm  = 1'b1;
-  assign dvm_entry.id      = TRACKER_WIDTH'(dvm_tail_r);
-  assign dvm_entry.addr    = i_dvm_job.addr;
-  assign dvm_entry.snoop   = i_dvm_job.snoop;
+  assign dvm_entry.is_dvm = 1'b1;
+  assign dvm_entry.id = TRACKER_WIDTH'(dvm_tail_r);
+  assign dvm_entry.addr = i_dvm_job.addr;
+  assign dvm_entry.snoop = i_dvm_job.snoop;
 
   // ==========================================================================
   // Per-cluster issue and response matching
@@ -234,6 +266,7 @@ module sal_snoop_engine
 
     assign queue_room_1[cluster] = queue_count_r != QUEUE_FULL;
     assign queue_room_2[cluster] = queue_count_r <= QUEUE_ROOM_2;
+    assign queue_room_3[cluster] = queue_count_r <= QUEUE_ROOM_3;
 
     // ------------------------------------------------------------------------
     // AC output
@@ -754,7 +787,7 @@ module sal_snoop_engine
   initial begin
     assert (NUM_CLUSTERS <= MAX_CLUSTERS && NUM_TRACKERS <= MAX_TRACKERS)
     else $fatal(1, "sal_snoop_engine: too many clusters or trackers");
-    assert (SNOOPS_IN_FLIGHT >= 1 && QUEUE_DEPTH >= 2)
+    assert (SNOOPS_IN_FLIGHT >= 1 && QUEUE_DEPTH >= 3)
     else $fatal(1, "sal_snoop_engine: bad queue sizes");
     assert (ERROR_KINDS * NUM_CLUSTERS < 2 ** ERROR_COUNT_WIDTH &&
             NUM_CLUSTERS < 2 ** SNOOP_ERROR_WIDTH)
@@ -762,10 +795,8 @@ module sal_snoop_engine
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_job_valid && !o_job_ready |=> i_job_valid && $stable(
-      i_job
-  ))
-  else $error("sal_snoop_engine: job changed before it was accepted");
+    i_job_valid |-> running_r && (job_targets & ~queue_room_1) == '0)
+  else $error("sal_snoop_engine: line job offered to a full queue");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dvm_job_valid && !o_dvm_job_ready |=> i_dvm_job_valid && $stable(

@@ -51,12 +51,12 @@ module sal_tracker_issue
     input  sal_sf_response_t [NUM_BANKS-1:0] i_sf_response,
 
     // Snoop engine and memory ports
-    output logic                             o_snoop_job_valid,
-    input  logic                             i_snoop_job_ready,
-    output sal_snoop_job_t                   o_snoop_job,
-    output logic             [NUM_BANKS-1:0] o_mem_request_valid,
-    input  logic             [NUM_BANKS-1:0] i_mem_request_ready,
-    output sal_mem_request_t [NUM_BANKS-1:0] o_mem_request,
+    output logic                                o_snoop_job_valid,
+    input  logic             [MAX_CLUSTERS-1:0] i_snoop_room,
+    output sal_snoop_job_t                      o_snoop_job,
+    output logic             [   NUM_BANKS-1:0] o_mem_request_valid,
+    input  logic             [   NUM_BANKS-1:0] i_mem_request_ready,
+    output sal_mem_request_t [   NUM_BANKS-1:0] o_mem_request,
 
     // Tracker events
     output logic [    NUM_BANKS-1:0]                    o_filter_load,
@@ -260,20 +260,23 @@ module sal_tracker_issue
       fast_read_take[bank]  = fast_read_offer[bank] && !mem_out_valid_r[bank] &&
                               i_mem_request_ready[bank];
     end
-    fast_job_take[0] = fast_job_offer[0] && !snoop_out_valid_r && i_snoop_job_ready;
-    fast_job_take[1] = fast_job_offer[1] && !fast_job_offer[0] && !snoop_out_valid_r &&
-                       i_snoop_job_ready;
+    fast_job_take[0] = fast_job_offer[0] && !snoop_out_valid_r &&
+                       (fast_job[0].targets & ~i_snoop_room) == '0;
+    fast_job_take[1] = fast_job_offer[1] && !fast_job_take[0] && !snoop_out_valid_r &&
+                       (fast_job[1].targets & ~i_snoop_room) == '0;
   end
 
   // ==========================================================================
   // Snoop jobs
   // ==========================================================================
 
+  // The engine takes every job offered. A picked job had room for two in each
+  // target, so it still has room when it is offered in the next cycle.
   logic snoop_scheduled_accept;
   logic snoop_load;
 
-  assign snoop_scheduled_accept = snoop_out_valid_r && i_snoop_job_ready;
-  assign snoop_load = i_snoop_pick_valid && (!snoop_out_valid_r || snoop_scheduled_accept);
+  assign snoop_scheduled_accept = snoop_out_valid_r;
+  assign snoop_load = i_snoop_pick_valid;
 
   assign o_snoop_job_valid = snoop_out_valid_r || fast_job_take != '0;
   assign o_snoop_job            = snoop_out_valid_r ? snoop_out_r :
@@ -282,10 +285,8 @@ module sal_tracker_issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snoop_out_valid_r <= 1'b0;
-    end else if (snoop_load) begin
-      snoop_out_valid_r <= 1'b1;
-    end else if (snoop_scheduled_accept) begin
-      snoop_out_valid_r <= 1'b0;
+    end else begin
+      snoop_out_valid_r <= snoop_load;
     end
   end
 
@@ -416,12 +417,6 @@ module sal_tracker_issue
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fast_job_take))
   else $error("sal_tracker_issue: two fast snoop jobs in one cycle");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_snoop_job_valid && !i_snoop_job_ready |=> o_snoop_job_valid && $stable(
-      o_snoop_job
-  ))
-  else $error("sal_tracker_issue: snoop job changed before it was taken");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_snoop_job_valid |-> o_snoop_job.targets != '0)

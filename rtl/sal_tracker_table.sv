@@ -46,7 +46,8 @@ module sal_tracker_table
 
     // Snoop engine
     output logic                               o_snoop_job_valid,
-    input  logic                               i_snoop_job_ready,
+    input  logic            [NUM_CLUSTERS-1:0] i_snoop_room,
+    input  logic            [NUM_CLUSTERS-1:0] i_snoop_room_2,
     output sal_snoop_job_t                     o_snoop_job,
     input  logic                               i_snoop_done_valid,
     input  sal_snoop_done_t                    i_snoop_done,
@@ -69,6 +70,8 @@ module sal_tracker_table
     output logic                                 o_stream_valid,
     input  logic                                 i_stream_ready,
     input  logic             [    NUM_PORTS-1:0] i_stream_room,
+    input  logic                                 i_mbd_stream_valid,
+    input  logic             [   PORT_WIDTH-1:0] i_mbd_stream_port,
     output sal_read_stream_t                     o_stream,
     output logic             [ NUM_TRACKERS-1:0] o_stream_final,
     output logic             [ NUM_TRACKERS-1:0] o_stream_error,
@@ -307,13 +310,62 @@ module sal_tracker_table
   logic [TRACKER_WIDTH-1:0]                    b_pick;
   logic [    NUM_PORTS-1:0]                    b_port_free;
 
+  // Snoop room, with absent clusters always free. A job picked here is
+  // offered in the next cycle and needs room for two, a job from a filter
+  // response goes out at once and needs room for one.
+  logic [ MAX_CLUSTERS-1:0]                    snoop_room;
+  logic [ MAX_CLUSTERS-1:0]                    snoop_room_2;
+  logic [ MAX_CLUSTERS-1:0]                    fast_snoop_room;
+  logic [ MAX_CLUSTERS-1:0]                    reserved_r;
+  logic [ NUM_TRACKERS-1:0]                    reserve_owner_r;
+  logic [ NUM_TRACKERS-1:0]                    snoop_request;
+
+  always_comb begin
+    snoop_room                     = '1;
+    snoop_room_2                   = '1;
+    snoop_room[NUM_CLUSTERS-1:0]   = i_snoop_room;
+    snoop_room_2[NUM_CLUSTERS-1:0] = i_snoop_room_2;
+  end
+
+  assign fast_snoop_room = snoop_room & ~reserved_r;
+
+  // A response whose last beat still waits for snoops would hold its port's R
+  // channel, so it starts only while no other response of the port is ready.
+  // The ready ports are registered to keep this off the pick path, which lets
+  // at most one such start slip in as another response becomes ready.
+  logic [NUM_PORTS-1:0] port_ready_nxt;
+  logic [NUM_PORTS-1:0] port_ready_r;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_ready_nxt[port] = i_mbd_stream_valid && i_mbd_stream_port == PORT_WIDTH'(port);
+      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+        if (stream_ready[entry] && final_vector[entry] && port_select[entry][port]) begin
+          port_ready_nxt[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_ready_r <= '0;
+    end else begin
+      port_ready_r <= port_ready_nxt;
+    end
+  end
+
   always_comb begin
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         filter_request[bank][entry] = filter_ready[entry] && info[entry].line[0] == 1'(bank);
         mem_request[bank][entry]    = mem_ready[entry] && info[entry].line[0] == 1'(bank);
       end
-      stream_request[entry] = stream_ready[entry] && (i_stream_room & port_select[entry]) != '0;
+      snoop_request[entry] = snoop_ready[entry] &&
+                             (entry_job[entry].targets & ~snoop_room_2) == '0 &&
+                             (reserve_owner_r[entry] || (entry_job[entry].targets & reserved_r) == '0);
+      stream_request[entry] = stream_ready[entry] && (i_stream_room & port_select[entry]) != '0 &&
+                              (final_vector[entry] || (port_ready_r & port_select[entry]) == '0);
       b_request[entry] = b_ready[entry] &&
                          (b_port_free & ~i_mbd_b_valid & port_select[entry]) != '0;
     end
@@ -325,7 +377,8 @@ module sal_tracker_table
   localparam int PICK_SNOOP = PICK_MEM + NUM_BANKS;
   localparam int PICK_STREAM = PICK_SNOOP + 1;
   localparam int PICK_B = PICK_STREAM + 1;
-  localparam int NUM_PICKS = PICK_B + 1;
+  localparam int PICK_SNOOP_OLDEST = PICK_B + 1;
+  localparam int NUM_PICKS = PICK_SNOOP_OLDEST + 1;
 
   logic [NUM_PICKS-1:0][NUM_TRACKERS-1:0] pick_request;
   logic [NUM_PICKS-1:0]                   pick_valid;
@@ -337,9 +390,10 @@ module sal_tracker_table
       pick_request[PICK_FILTER+bank] = filter_request[bank];
       pick_request[PICK_MEM+bank]    = mem_request[bank];
     end
-    pick_request[PICK_SNOOP]  = snoop_ready;
-    pick_request[PICK_STREAM] = stream_request;
-    pick_request[PICK_B]      = b_request;
+    pick_request[PICK_SNOOP]        = snoop_request;
+    pick_request[PICK_STREAM]       = stream_request;
+    pick_request[PICK_B]            = b_request;
+    pick_request[PICK_SNOOP_OLDEST] = snoop_ready;
   end
 
   sal_tracker_pick #(
@@ -363,7 +417,32 @@ module sal_tracker_table
     end
   end
 
-  assign snoop_pick_valid  = pick_valid[PICK_SNOOP];
+  assign snoop_pick_valid = pick_valid[PICK_SNOOP];
+
+  // The oldest snoop job that lacks room reserves its targets in the next
+  // cycle, so younger jobs cannot keep taking the slots it waits for
+  logic [MAX_CLUSTERS-1:0] oldest_targets;
+  logic                    oldest_blocked;
+
+  always_comb begin
+    oldest_targets = '0;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+      oldest_targets = oldest_targets |
+          (entry_job[entry].targets & {MAX_CLUSTERS{pick_grant[PICK_SNOOP_OLDEST][entry]}});
+    end
+    oldest_blocked = pick_valid[PICK_SNOOP_OLDEST] && (oldest_targets & ~snoop_room_2) != '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r      <= '0;
+      reserve_owner_r <= '0;
+    end else begin
+      reserved_r      <= oldest_blocked ? oldest_targets : '0;
+      reserve_owner_r <= oldest_blocked ? pick_grant[PICK_SNOOP_OLDEST] : '0;
+    end
+  end
+
   assign stream_pick_valid = pick_valid[PICK_STREAM];
   assign b_pick_valid      = pick_valid[PICK_B];
   assign b_pick            = TRACKER_WIDTH'(pick_index[PICK_B]);
@@ -430,7 +509,7 @@ module sal_tracker_table
       .i_sf_response_valid (i_sf_response_valid),
       .i_sf_response       (i_sf_response),
       .o_snoop_job_valid   (o_snoop_job_valid),
-      .i_snoop_job_ready   (i_snoop_job_ready),
+      .i_snoop_room        (fast_snoop_room),
       .o_snoop_job         (o_snoop_job),
       .o_mem_request_valid (o_mem_request_valid),
       .i_mem_request_ready (i_mem_request_ready),
