@@ -24,6 +24,8 @@ module sal_mem_port
     output logic                               o_write_posted_valid,
     output sal_mem_event_t                     o_write_posted,
     output logic           [MEM_WRITE_IDS-1:0] o_posted_pending,
+    output logic           [MEM_WRITE_IDS-1:0] o_posted_issue,
+    output logic           [TRACKER_WIDTH-1:0] o_posted_issue_tracker,
 
     output logic           o_fill_valid,
     input  logic           i_fill_ready,
@@ -169,6 +171,21 @@ module sal_mem_port
   assign write_room       = aw_free && write_grant != '0 && job_room && order_room;
 
   assign o_posted_pending = write_live_r & write_posted_r;
+
+  // Write ID and tracker of each posted write as it takes its ID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_posted_issue <= '0;
+    end else begin
+      o_posted_issue <= issue_write && write_request.posted ? write_grant : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_write) begin
+      o_posted_issue_tracker <= write_request.tracker;
+    end
+  end
 
   // ==========================================================================
   // AR and AW registers
@@ -546,6 +563,11 @@ module sal_mem_port
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_posted_issue != '0 |-> $onehot(
+      o_posted_issue
+  ) && (o_posted_issue & o_posted_pending) != '0)
+  else $error("sal_mem_port %0d: posted write issue that is not one pending ID", PORT_INDEX);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_request_valid && !o_request_ready |=> i_request_valid && $stable(
       i_request
