@@ -39,9 +39,10 @@ module sal_ingress
     input  logic         [    NUM_PORTS-1:0] i_port_release,
 
     // Barrier and DVM requests
-    output logic             o_mbd_valid,
-    input  logic             i_mbd_ready,
-    output sal_mbd_request_t o_mbd_request,
+    output logic                             o_mbd_valid,
+    input  logic                             i_mbd_ready,
+    output sal_mbd_request_t                 o_mbd_request,
+    input  logic             [NUM_PORTS-1:0] i_mbd_port_ready,
 
     // W beats into the line buffer
     output logic              [NUM_PORTS-1:0] o_w_write_valid,
@@ -356,7 +357,7 @@ module sal_ingress
 
     always_comb begin
       if (class_mbd[port]) begin
-        class_ok = !mbd_valid_r;
+        class_ok = !mbd_valid_r && i_mbd_port_ready[port];
       end else if (class_writeback[port]) begin
         class_ok = writeback_fits;
       end else begin
