@@ -188,6 +188,7 @@ module sal_home_node
   logic                                       mbd_request_valid;
   logic                                       mbd_request_ready;
   sal_mbd_request_t                           mbd_request;
+  logic              [NUM_PORTS-1:0]          mbd_port_ready;
 
   // W beats into the line buffer
   logic              [NUM_PORTS-1:0]          w_write_valid;
@@ -238,6 +239,8 @@ module sal_home_node
   logic              [NUM_BANKS-1:0]          mem_write_posted_valid;
   sal_mem_event_t    [NUM_BANKS-1:0]          mem_write_posted;
   logic              [NUM_BANKS-1:0][MEM_WRITE_IDS-1:0] posted_pending;
+  logic              [NUM_BANKS-1:0][MEM_WRITE_IDS-1:0] posted_issue;
+  logic              [NUM_BANKS-1:0][TRACKER_WIDTH-1:0] posted_issue_tracker;
 
   // Line buffer fills and drains
   logic              [NUM_BANKS-1:0]          fill_valid;
@@ -309,6 +312,7 @@ module sal_home_node
     .o_mbd_valid         (mbd_request_valid),
     .i_mbd_ready         (mbd_request_ready),
     .o_mbd_request       (mbd_request),
+    .i_mbd_port_ready    (mbd_port_ready),
     .o_w_write_valid     (w_write_valid),
     .i_w_write_ready     (w_write_ready),
     .o_w_write           (w_write),
@@ -537,6 +541,8 @@ module sal_home_node
       .o_write_posted_valid  (mem_write_posted_valid[bank]),
       .o_write_posted        (mem_write_posted[bank]),
       .o_posted_pending      (posted_pending[bank]),
+      .o_posted_issue        (posted_issue[bank]),
+      .o_posted_issue_tracker(posted_issue_tracker[bank]),
       .o_fill_valid          (fill_valid[bank]),
       .i_fill_ready          (fill_ready[bank]),
       .o_fill                (fill[bank]),
@@ -581,9 +587,12 @@ module sal_home_node
     .i_request_valid    (mbd_request_valid),
     .o_request_ready    (mbd_request_ready),
     .i_request          (mbd_request),
+    .o_port_ready       (mbd_port_ready),
     .i_port_pending     (port_pending),
     .i_posted_owed      (posted_owed),
     .i_posted_pending   (posted_pending),
+    .i_posted_issue     (posted_issue),
+    .i_posted_issue_tracker (posted_issue_tracker),
     .i_read_done_valid  (read_done_valid),
     .i_read_done        (read_done),
     .o_dvm_job_valid    (dvm_job_valid),
@@ -600,6 +609,7 @@ module sal_home_node
     .o_b                (mbd_b),
     .o_cluster_busy     (mbd_cluster_busy),
     .o_error_valid      (error_valid[ERR_SRC_MBD]),
+    .o_error_count      (error_count[ERR_SRC_MBD]),
     .o_error            (error[ERR_SRC_MBD])
   );
 
@@ -607,12 +617,11 @@ module sal_home_node
   // Register file
   // ==========================================================================
 
-  // Ingress admits one request, a memory port takes one B and sal_mbd takes
-  // one request per cycle, so each of them reports at most one error a cycle
+  // Ingress admits one request and a memory port takes one B per cycle, so
+  // each of them reports at most one error a cycle
   assign error_count[ERR_SRC_INGRESS] = ERROR_COUNT_WIDTH'(error_valid[ERR_SRC_INGRESS]);
   assign error_count[ERR_SRC_MEM0]    = ERROR_COUNT_WIDTH'(error_valid[ERR_SRC_MEM0]);
   assign error_count[ERR_SRC_MEM1]    = ERROR_COUNT_WIDTH'(error_valid[ERR_SRC_MEM1]);
-  assign error_count[ERR_SRC_MBD]     = ERROR_COUNT_WIDTH'(error_valid[ERR_SRC_MBD]);
 
   sal_regs #(
     .NUM_CLUSTERS          (NUM_CLUSTERS),

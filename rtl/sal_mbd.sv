@@ -15,14 +15,17 @@ module sal_mbd
     input logic [NUM_CLUSTERS-1:0] i_in_domain,
 
     // Requests from the ingress
-    input  logic             i_request_valid,
-    output logic             o_request_ready,
-    input  sal_mbd_request_t i_request,
+    input  logic                             i_request_valid,
+    output logic                             o_request_ready,
+    input  sal_mbd_request_t                 i_request,
+    output logic             [NUM_PORTS-1:0] o_port_ready,
 
     // Outstanding work behind barriers
     input logic           [   NUM_PORTS-1:0][ NUM_TRACKERS-1:0] i_port_pending,
     input logic           [NUM_TRACKERS-1:0]                    i_posted_owed,
     input logic           [             1:0][MEM_WRITE_IDS-1:0] i_posted_pending,
+    input logic           [             1:0][MEM_WRITE_IDS-1:0] i_posted_issue,
+    input logic           [             1:0][TRACKER_WIDTH-1:0] i_posted_issue_tracker,
     input logic           [   NUM_PORTS-1:0]                    i_read_done_valid,
     input sal_read_done_t [   NUM_PORTS-1:0]                    i_read_done,
 
@@ -42,16 +45,17 @@ module sal_mbd
     input  logic                [NUM_PORTS-1:0] i_b_ready,
     output sal_write_response_t [NUM_PORTS-1:0] o_b,
 
-    output logic       [NUM_CLUSTERS-1:0] o_cluster_busy,
-    output logic                          o_error_valid,
-    output sal_error_t                    o_error
+    output logic       [     NUM_CLUSTERS-1:0] o_cluster_busy,
+    output logic                               o_error_valid,
+    output logic       [ERROR_COUNT_WIDTH-1:0] o_error_count,
+    output sal_error_t                         o_error
 );
 
   // Barrier slot 2p holds the AR half of port p, slot 2p+1 the AW half
   localparam int NUM_SLOTS = 2 * NUM_PORTS;
-  localparam int SLOT_WIDTH = $clog2(NUM_SLOTS);
+  localparam int PORT_INDEX_WIDTH = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
   localparam int POSTED_WIDTH = 2 * MEM_WRITE_IDS;
-  localparam int CLUSTER_WIDTH = NUM_CLUSTERS > 1 ? $clog2(NUM_CLUSTERS) : 1;
+  localparam int TRACKER_INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
   localparam int DVM_RESPONSES = 3 * NUM_CLUSTERS;
 
   // R sources in arbiter order: barriers by port, DVM records, error
@@ -59,11 +63,9 @@ module sal_mbd
   localparam int STREAM_ERROR = NUM_PORTS + DVM_RESPONSES;
   localparam int STREAM_SOURCES = STREAM_ERROR + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     BARRIER_IDLE,
-    BARRIER_TRACKERS,
-    BARRIER_OWED,
-    BARRIER_POSTED,
+    BARRIER_WAIT,
     BARRIER_RESPOND
   } barrier_state_e;
 
@@ -85,26 +87,44 @@ module sal_mbd
   } owed_t;
 
   // ==========================================================================
-  // Request register
+  // Request registers
   // ==========================================================================
 
-  logic             request_valid_r;
-  sal_mbd_request_t request_r;
-  logic             absorb;
+  // Each port has its own request register, and the ingress passes a request
+  // only to a port whose register is free. A request that waits for its
+  // record therefore holds back no other port.
+  logic             [NUM_PORTS-1:0] request_valid_r;
+  sal_mbd_request_t [NUM_PORTS-1:0] request_r;
+  logic             [NUM_PORTS-1:0] request_load;
+  logic             [NUM_PORTS-1:0] absorb;
 
-  assign o_request_ready = !request_valid_r || absorb;
+  assign o_request_ready = 1'b1;
+  assign o_port_ready    = ~request_valid_r;
 
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      request_load[port] = i_request_valid && i_request.port == PORT_WIDTH'(port);
+    end
+  end
+
+  // The ready of a port falls only when its request has left the ingress
+  // register. The ingress covers that cycle, since it loads that register at
+  // most every other cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      request_valid_r <= 1'b0;
-    end else if (o_request_ready) begin
-      request_valid_r <= i_request_valid;
+      request_valid_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        request_valid_r[port] <= request_load[port] || (request_valid_r[port] && !absorb[port]);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_request_ready && i_request_valid) begin
-      request_r <= i_request;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (request_load[port]) begin
+        request_r[port] <= i_request;
+      end
     end
   end
 
@@ -112,84 +132,109 @@ module sal_mbd
   // Request decode
   // ==========================================================================
 
-  barrier_state_e [    NUM_SLOTS-1:0] barrier_state_r;
-  logic           [ NUM_CLUSTERS-1:0] message_busy;
-  logic           [ NUM_CLUSTERS-1:0] sync_busy;
-  logic           [ NUM_CLUSTERS-1:0] complete_owed;
-  logic           [ NUM_CLUSTERS-1:0] complete_response_busy;
-  logic                               error_response_valid_r;
-  owed_t          [    NUM_PORTS-1:0] owed_r;
-  owed_t                              owed_here;
-  logic                               error_free;
+  barrier_state_e   [       NUM_SLOTS-1:0] barrier_state_r;
+  logic             [    NUM_CLUSTERS-1:0] message_busy;
+  logic             [    NUM_CLUSTERS-1:0] sync_busy;
+  logic             [    NUM_CLUSTERS-1:0] complete_owed;
+  logic             [    NUM_CLUSTERS-1:0] complete_response_busy;
+  logic                                    error_response_valid_r;
+  owed_t            [       NUM_PORTS-1:0] owed_r;
 
-  logic                               request_barrier;
-  logic                               request_message;
-  logic                               request_sync;
-  logic                               request_complete;
-  logic           [   SLOT_WIDTH-1:0] request_slot;
-  logic           [CLUSTER_WIDTH-1:0] request_cluster;
-  logic                               slot_busy;
-  logic                               reject;
+  logic             [       NUM_PORTS-1:0] accept;
+  logic             [       NUM_PORTS-1:0] reject_request;
+  logic             [       NUM_PORTS-1:0] reject_grant;
+  logic             [       NUM_PORTS-1:0] port_barrier;
+  logic                                    reject;
+  logic             [PORT_INDEX_WIDTH-1:0] unused_reject_index;
+  sal_mbd_request_t                        reject_entry;
 
-  logic           [    NUM_SLOTS-1:0] barrier_allocate;
-  logic           [ NUM_CLUSTERS-1:0] message_allocate;
-  logic           [ NUM_CLUSTERS-1:0] sync_allocate;
-  logic           [ NUM_CLUSTERS-1:0] complete_arrive;
+  logic             [       NUM_SLOTS-1:0] barrier_allocate;
+  logic             [    NUM_CLUSTERS-1:0] message_allocate;
+  logic             [    NUM_CLUSTERS-1:0] sync_allocate;
+  logic             [    NUM_CLUSTERS-1:0] complete_arrive;
 
-  assign request_barrier  = request_r.opcode inside {OP_BARRIER_MEMORY, OP_BARRIER_SYNC};
-  assign request_message  = request_r.opcode == OP_DVM_MESSAGE;
-  assign request_sync     = request_r.opcode == OP_DVM_SYNC;
-  assign request_complete = request_r.opcode == OP_DVM_COMPLETE;
-  assign request_slot     = SLOT_WIDTH'({request_r.port, request_r.is_write});
-  assign request_cluster  = CLUSTER_WIDTH'(request_r.port);
-  assign owed_here        = owed_r[request_r.port];
-  assign error_free       = !error_response_valid_r && !owed_here.error;
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_decode
+    logic request_barrier;
+    logic request_message;
+    logic request_sync;
+    logic request_complete;
+    logic message_full;
+    logic sync_full;
+    logic complete_full;
+    logic slot_busy;
+    logic error_free;
 
-  // A second barrier or Sync becomes an error response, which needs the error
-  // register. A message or Complete waits for its own record instead. A Sync
-  // counts until its R handshake, and a message or Complete record is not
-  // reused before that handshake, so one R beat of each kind is owed at most.
-  always_comb begin
-    slot_busy = 1'b0;
-    absorb    = 1'b0;
-    reject    = 1'b0;
-    if (request_barrier) begin
-      slot_busy = barrier_state_r[request_slot] != BARRIER_IDLE;
-    end else if (request_message) begin
-      slot_busy = message_busy[request_cluster] || owed_here.message;
-    end else if (request_sync) begin
-      slot_busy = sync_busy[request_cluster] || owed_here.sync;
-    end else if (request_complete) begin
-      slot_busy = complete_response_busy[request_cluster] || owed_here.complete;
+    assign request_barrier = request_r[port].opcode inside {OP_BARRIER_MEMORY, OP_BARRIER_SYNC};
+    assign request_message = request_r[port].opcode == OP_DVM_MESSAGE;
+    assign request_sync = request_r[port].opcode == OP_DVM_SYNC;
+    assign request_complete = request_r[port].opcode == OP_DVM_COMPLETE;
+    assign error_free = !error_response_valid_r && !owed_r[port].error;
+
+    if (port < NUM_CLUSTERS) begin : g_cluster
+      assign message_full           = message_busy[port] || owed_r[port].message;
+      assign sync_full              = sync_busy[port] || owed_r[port].sync;
+      assign complete_full          = complete_response_busy[port] || owed_r[port].complete;
+      assign message_allocate[port] = accept[port] && request_message;
+      assign sync_allocate[port]    = accept[port] && request_sync;
+      assign complete_arrive[port]  = accept[port] && request_complete;
+    end else begin : g_io
+      assign message_full  = 1'b0;
+      assign sync_full     = 1'b0;
+      assign complete_full = 1'b0;
     end
 
-    if (request_valid_r) begin
-      if (request_barrier || request_sync) begin
-        absorb = !slot_busy || error_free;
-        reject = slot_busy && error_free;
-      end else if (request_message || request_complete) begin
-        absorb = !slot_busy;
-      end else begin
-        absorb = 1'b1;
+    // A second barrier or Sync becomes an error response, which needs the
+    // error register. A message or Complete waits for its own record
+    // instead. A Sync counts until its R handshake, and a message or
+    // Complete record is not reused before that handshake, so one R beat of
+    // each kind is owed at most.
+    always_comb begin
+      slot_busy = 1'b0;
+      if (request_barrier) begin
+        slot_busy = barrier_state_r[2*port+int'(request_r[port].is_write)] != BARRIER_IDLE;
+      end else if (request_message) begin
+        slot_busy = message_full;
+      end else if (request_sync) begin
+        slot_busy = sync_full;
+      end else if (request_complete) begin
+        slot_busy = complete_full;
+      end
+    end
+
+    assign accept[port] = request_valid_r[port] && !slot_busy;
+    assign reject_request[port] = request_valid_r[port] && slot_busy &&
+        (request_barrier || request_sync) && error_free;
+    assign absorb[port] = accept[port] || reject_grant[port];
+
+    assign port_barrier[port] = accept[port] && request_barrier;
+  end
+
+  // One refusal a cycle, since the error register is shared
+  sal_rr_arbiter #(
+      .N(NUM_PORTS)
+  ) u_reject_arbiter (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (reject_request),
+      .i_advance    (reject),
+      .o_grant      (reject_grant),
+      .o_grant_index(unused_reject_index),
+      .o_grant_valid(reject)
+  );
+
+  always_comb begin
+    reject_entry = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (reject_grant[port]) begin
+        reject_entry = reject_entry | request_r[port];
       end
     end
   end
 
   always_comb begin
     barrier_allocate = '0;
-    message_allocate = '0;
-    sync_allocate    = '0;
-    complete_arrive  = '0;
-    if (absorb && !reject) begin
-      if (request_barrier) begin
-        barrier_allocate[request_slot] = 1'b1;
-      end else if (request_message) begin
-        message_allocate[request_cluster] = 1'b1;
-      end else if (request_sync) begin
-        sync_allocate[request_cluster] = 1'b1;
-      end else if (request_complete) begin
-        complete_arrive[request_cluster] = 1'b1;
-      end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      barrier_allocate[2*port+int'(request_r[port].is_write)] = port_barrier[port];
     end
   end
 
@@ -197,14 +242,20 @@ module sal_mbd
   // Error response and report
   // ==========================================================================
 
-  logic                    error_response_write_r;
-  logic [  PORT_WIDTH-1:0] error_response_port_r;
-  logic [REQ_ID_WIDTH-1:0] error_response_id_r;
-  logic [             7:0] error_response_len_r;
-  logic                    error_response_taken;
-  logic                    unexpected_complete;
+  logic                                error_response_write_r;
+  logic        [       PORT_WIDTH-1:0] error_response_port_r;
+  logic        [     REQ_ID_WIDTH-1:0] error_response_id_r;
+  logic        [                  7:0] error_response_len_r;
+  logic                                error_response_taken;
 
-  assign unexpected_complete = absorb && request_complete && !complete_owed[request_cluster];
+  logic        [     NUM_CLUSTERS-1:0] unexpected_complete;
+  logic                                error_event;
+  logic        [ERROR_COUNT_WIDTH-1:0] error_event_count;
+  logic        [       PORT_WIDTH-1:0] error_port;
+  sal_opcode_e                         error_opcode;
+  logic        [       ADDR_WIDTH-1:0] error_addr;
+
+  assign unexpected_complete = complete_arrive & ~complete_owed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,27 +269,47 @@ module sal_mbd
 
   always_ff @(posedge i_clk) begin
     if (reject) begin
-      error_response_write_r <= request_r.is_write;
-      error_response_port_r  <= request_r.port;
-      error_response_id_r    <= request_r.id;
-      error_response_len_r   <= request_r.len;
+      error_response_write_r <= reject_entry.is_write;
+      error_response_port_r  <= reject_entry.port;
+      error_response_id_r    <= reject_entry.id;
+      error_response_len_r   <= reject_entry.len;
     end
+  end
+
+  // Several ports can report in one cycle. All are counted, and the log
+  // keeps the refusal or else the lowest cluster.
+  always_comb begin
+    error_event_count = ERROR_COUNT_WIDTH'(reject);
+    error_port        = reject_entry.port;
+    error_opcode      = reject_entry.opcode;
+    error_addr        = reject_entry.addr;
+    for (int cluster = NUM_CLUSTERS - 1; cluster >= 0; cluster--) begin
+      error_event_count = error_event_count + ERROR_COUNT_WIDTH'(unexpected_complete[cluster]);
+      if (unexpected_complete[cluster] && !reject) begin
+        error_port   = request_r[cluster].port;
+        error_opcode = request_r[cluster].opcode;
+        error_addr   = request_r[cluster].addr;
+      end
+    end
+    error_event = reject || unexpected_complete != '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_error_valid <= 1'b0;
+      o_error_count <= '0;
     end else begin
-      o_error_valid <= reject || unexpected_complete;
+      o_error_valid <= error_event;
+      o_error_count <= error_event_count;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (reject || unexpected_complete) begin
+    if (error_event) begin
       o_error.kind   <= reject ? ERR_SECOND_OUTSTANDING : ERR_UNEXPECTED_ACK;
-      o_error.port   <= request_r.port;
-      o_error.opcode <= request_r.opcode;
-      o_error.addr   <= request_r.addr;
+      o_error.port   <= error_port;
+      o_error.opcode <= error_opcode;
+      o_error.addr   <= error_addr;
     end
   end
 
@@ -283,7 +354,7 @@ module sal_mbd
       owed_set[cluster].complete = complete_arrive[cluster];
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      owed_set[port].error = reject && !request_r.is_write && request_r.port == PORT_WIDTH'(port);
+      owed_set[port].error = reject_grant[port] && !request_r[port].is_write;
     end
   end
 
@@ -301,6 +372,7 @@ module sal_mbd
 
   logic [POSTED_WIDTH-1:0] posted_pending;
   logic [NUM_SLOTS-1:0]    barrier_respond;
+  logic [NUM_SLOTS-1:0]    barrier_idle;
   logic [NUM_SLOTS-1:0]    barrier_taken;
 
   logic [NUM_SLOTS-1:0][REQ_ID_WIDTH-1:0] barrier_id_r;
@@ -312,15 +384,35 @@ module sal_mbd
 
     logic                     sync_r;
     logic  [NUM_TRACKERS-1:0] trackers_r;
+    logic  [NUM_TRACKERS-1:0] trackers_keep;
     logic  [POSTED_WIDTH-1:0] posted_r;
+    logic  [POSTED_WIDTH-1:0] posted_added;
     owed_t                    owed_wait_r;
+    logic                     barrier_done;
+
+    // A synchronization barrier also keeps every tracker that owes a posted
+    // write, but only trackers already in its mask, so posted writes owed
+    // after the snapshot by requests of other ports are never waited for.
+    // The port's own trackers stay in the mask through their response and
+    // keep it as long as they owe a posted write.
+    assign trackers_keep = i_port_pending[PORT] | (sync_r ? i_posted_owed : '0);
+
+    // A posted write that takes its ID for a tracker of the mask joins the
+    // write IDs to wait for
+    always_comb begin
+      for (int bank = 0; bank < 2; bank++) begin
+        posted_added[bank*MEM_WRITE_IDS+:MEM_WRITE_IDS] =
+            trackers_r[i_posted_issue_tracker[bank][TRACKER_INDEX_WIDTH-1:0]] ?
+            i_posted_issue[bank] : '0;
+      end
+    end
+
+    assign barrier_done = trackers_r == '0 && owed_wait_r == '0 && (!sync_r || posted_r == '0);
 
     // The masks start full and are narrowed every cycle, so the first cycle
-    // in each state takes the snapshot. A tracker, write ID or R beat that
-    // goes idle once has answered and stays cleared even if it is reused.
-    // A synchronization barrier then reuses the tracker mask for the posted
-    // writes still owed by trackers, and snapshots the write IDs only after
-    // those have all been given one.
+    // of the wait takes the snapshot. A tracker, write ID or R beat that
+    // leaves its mask once has answered and stays cleared even if it is
+    // reused.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         barrier_state_r[slot] <= BARRIER_IDLE;
@@ -331,29 +423,17 @@ module sal_mbd
         unique case (barrier_state_r[slot])
           BARRIER_IDLE: begin
             if (barrier_allocate[slot]) begin
-              barrier_state_r[slot] <= BARRIER_TRACKERS;
+              barrier_state_r[slot] <= BARRIER_WAIT;
               trackers_r            <= '1;
               posted_r              <= '1;
               owed_wait_r           <= '1;
             end
           end
-          BARRIER_TRACKERS: begin
-            trackers_r  <= trackers_r & i_port_pending[PORT];
+          BARRIER_WAIT: begin
+            trackers_r  <= trackers_r & trackers_keep;
+            posted_r    <= (posted_r & posted_pending) | posted_added;
             owed_wait_r <= owed_wait_r & owed_r[PORT];
-            if (trackers_r == '0 && owed_wait_r == '0) begin
-              barrier_state_r[slot] <= sync_r ? BARRIER_OWED : BARRIER_RESPOND;
-              trackers_r            <= '1;
-            end
-          end
-          BARRIER_OWED: begin
-            trackers_r <= trackers_r & i_posted_owed;
-            if (trackers_r == '0) begin
-              barrier_state_r[slot] <= BARRIER_POSTED;
-            end
-          end
-          BARRIER_POSTED: begin
-            posted_r <= posted_r & posted_pending;
-            if (posted_r == '0) begin
+            if (barrier_done) begin
               barrier_state_r[slot] <= BARRIER_RESPOND;
             end
           end
@@ -371,12 +451,13 @@ module sal_mbd
 
     always_ff @(posedge i_clk) begin
       if (barrier_allocate[slot]) begin
-        sync_r             <= request_r.opcode == OP_BARRIER_SYNC;
-        barrier_id_r[slot] <= request_r.id;
+        sync_r             <= request_r[PORT].opcode == OP_BARRIER_SYNC;
+        barrier_id_r[slot] <= request_r[PORT].id;
       end
     end
 
     assign barrier_respond[slot] = barrier_state_r[slot] == BARRIER_RESPOND;
+    assign barrier_idle[slot]    = barrier_state_r[slot] == BARRIER_IDLE;
   end
 
   // ==========================================================================
@@ -388,6 +469,15 @@ module sal_mbd
   logic [DVM_RESPONSES-1:0]                   dvm_response_error;
   logic [DVM_RESPONSES-1:0]                   dvm_response_taken;
   logic [ NUM_CLUSTERS-1:0]                   dvm_cluster_busy;
+  logic [ NUM_CLUSTERS-1:0][REQ_ID_WIDTH-1:0] dvm_request_id;
+  logic [ NUM_CLUSTERS-1:0][  ADDR_WIDTH-1:0] dvm_request_addr;
+
+  always_comb begin
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      dvm_request_id[cluster]   = request_r[cluster].id;
+      dvm_request_addr[cluster] = request_r[cluster].addr;
+    end
+  end
 
   sal_mbd_dvm #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
@@ -398,8 +488,8 @@ module sal_mbd
       .i_message_allocate      (message_allocate),
       .i_sync_allocate         (sync_allocate),
       .i_complete_arrive       (complete_arrive),
-      .i_request_id            (request_r.id),
-      .i_request_addr          (request_r.addr),
+      .i_request_id            (dvm_request_id),
+      .i_request_addr          (dvm_request_addr),
       .o_message_busy          (message_busy),
       .o_sync_busy             (sync_busy),
       .o_complete_owed         (complete_owed),
@@ -569,7 +659,7 @@ module sal_mbd
           barrier_state_r[2*cluster] != BARRIER_IDLE ||
           barrier_state_r[2*cluster+1] != BARRIER_IDLE ||
           (error_response_valid_r && error_response_port_r == PORT_WIDTH'(cluster)) ||
-          (request_valid_r && request_r.port == PORT_WIDTH'(cluster)) ||
+          request_valid_r[cluster] ||
           (stream_valid_r && stream_r.port == PORT_WIDTH'(cluster)) ||
           o_b_valid[cluster];
     end
@@ -599,9 +689,16 @@ module sal_mbd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (barrier_taken & ~barrier_respond) == '0)
   else $error("sal_mbd: barrier response without a completed barrier");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    barrier_allocate != '0 |-> barrier_state_r[request_slot] == BARRIER_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (barrier_allocate & ~barrier_idle) == '0)
   else $error("sal_mbd: barrier allocated over an outstanding one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (request_load & request_valid_r) == '0)
+  else $error("sal_mbd: request for a port whose register is not free");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      reject_grant
+  ) && (reject_grant & ~reject_request) == '0)
+  else $error("sal_mbd: refusal without a request or on more than one port");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_set & owed_r) == '0)
   else $error("sal_mbd: R beat owed twice on one port");

@@ -12,15 +12,15 @@ module sal_mbd_dvm
     input logic [NUM_CLUSTERS-1:0] i_in_domain,
 
     // Requests taken by sal_mbd
-    input  logic [NUM_CLUSTERS-1:0] i_message_allocate,
-    input  logic [NUM_CLUSTERS-1:0] i_sync_allocate,
-    input  logic [NUM_CLUSTERS-1:0] i_complete_arrive,
-    input  logic [REQ_ID_WIDTH-1:0] i_request_id,
-    input  logic [  ADDR_WIDTH-1:0] i_request_addr,
-    output logic [NUM_CLUSTERS-1:0] o_message_busy,
-    output logic [NUM_CLUSTERS-1:0] o_sync_busy,
-    output logic [NUM_CLUSTERS-1:0] o_complete_owed,
-    output logic [NUM_CLUSTERS-1:0] o_complete_response_busy,
+    input  logic [NUM_CLUSTERS-1:0]                   i_message_allocate,
+    input  logic [NUM_CLUSTERS-1:0]                   i_sync_allocate,
+    input  logic [NUM_CLUSTERS-1:0]                   i_complete_arrive,
+    input  logic [NUM_CLUSTERS-1:0][REQ_ID_WIDTH-1:0] i_request_id,
+    input  logic [NUM_CLUSTERS-1:0][  ADDR_WIDTH-1:0] i_request_addr,
+    output logic [NUM_CLUSTERS-1:0]                   o_message_busy,
+    output logic [NUM_CLUSTERS-1:0]                   o_sync_busy,
+    output logic [NUM_CLUSTERS-1:0]                   o_complete_owed,
+    output logic [NUM_CLUSTERS-1:0]                   o_complete_response_busy,
 
     // DVM snoops through the snoop engine
     output logic                             o_dvm_job_valid,
@@ -289,8 +289,8 @@ module sal_mbd_dvm
 
     always_ff @(posedge i_clk) begin
       if (i_message_allocate[cluster]) begin
-        message_id_r[cluster]   <= i_request_id;
-        message_addr_r[cluster] <= i_request_addr;
+        message_id_r[cluster]   <= i_request_id[cluster];
+        message_addr_r[cluster] <= i_request_addr[cluster];
       end
     end
 
@@ -337,8 +337,8 @@ module sal_mbd_dvm
 
     always_ff @(posedge i_clk) begin
       if (i_sync_allocate[cluster]) begin
-        sync_id_r[cluster]   <= i_request_id;
-        sync_addr_r[cluster] <= i_request_addr;
+        sync_id_r[cluster]   <= i_request_id[cluster];
+        sync_addr_r[cluster] <= i_request_addr[cluster];
       end
     end
 
@@ -398,7 +398,7 @@ module sal_mbd_dvm
 
     always_ff @(posedge i_clk) begin
       if (i_complete_arrive[cluster]) begin
-        complete_response_id_r[cluster]    <= i_request_id;
+        complete_response_id_r[cluster]    <= i_request_id[cluster];
         complete_response_error_r[cluster] <= !target_fifo_valid[cluster];
       end
     end
@@ -450,10 +450,12 @@ module sal_mbd_dvm
     (i_response_taken & ~o_response_valid) == '0)
   else $error("sal_mbd_dvm: response taken that was not owed");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_message_allocate, i_sync_allocate, i_complete_arrive}
-  ))
-  else $error("sal_mbd_dvm: more than one request in a cycle");
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_request_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {i_message_allocate[cluster], i_sync_allocate[cluster], i_complete_arrive[cluster]}
+    ))
+    else $error("sal_mbd_dvm: more than one request of cluster %0d in a cycle", cluster);
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_message_allocate & o_message_busy) == '0 && (i_sync_allocate & o_sync_busy) == '0 &&
