@@ -603,6 +603,7 @@ module sal_home_node
     .i_dvm_complete_cr  (dvm_complete_cr),
     .o_stream_valid     (mbd_stream_valid),
     .i_stream_ready     (mbd_stream_ready),
+    .i_stream_room      (stream_room),
     .o_stream           (mbd_stream),
     .o_b_valid          (mbd_b_valid),
     .i_b_ready          (mbd_b_ready),

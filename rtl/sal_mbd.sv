@@ -40,6 +40,7 @@ module sal_mbd
     // Responses
     output logic                                o_stream_valid,
     input  logic                                i_stream_ready,
+    input  logic                [NUM_PORTS-1:0] i_stream_room,
     output sal_read_stream_t                    o_stream,
     output logic                [NUM_PORTS-1:0] o_b_valid,
     input  logic                [NUM_PORTS-1:0] i_b_ready,
@@ -519,25 +520,39 @@ module sal_mbd
   logic             [        STREAM_SOURCES-1:0][REQ_ID_WIDTH-1:0] stream_id;
   logic             [        STREAM_SOURCES-1:0]                   stream_error;
   stream_source_e                                                  stream_source;
+  logic                                                            error_room;
   logic                                                            stream_take;
   logic                                                            stream_valid_r;
   sal_read_stream_t                                                stream_r;
   sal_read_stream_t                                                stream_nxt;
 
+  // A response is offered only while the R queue of its port has room, so
+  // that a port whose R channel is busy does not hold the output register
+  // against the responses of other ports
+  always_comb begin
+    error_room = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (error_response_port_r == PORT_WIDTH'(port)) begin
+        error_room = i_stream_room[port];
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      stream_request[port] = barrier_respond[2*port];
+      stream_request[port] = barrier_respond[2*port] && i_stream_room[port];
       stream_port[port]    = PORT_WIDTH'(port);
       stream_id[port]      = barrier_id_r[2*port];
       stream_error[port]   = 1'b0;
     end
     for (int index = 0; index < DVM_RESPONSES; index++) begin
-      stream_request[STREAM_DVM+index] = dvm_response_valid[index];
-      stream_port[STREAM_DVM+index]    = PORT_WIDTH'(index % NUM_CLUSTERS);
-      stream_id[STREAM_DVM+index]      = dvm_response_id[index];
-      stream_error[STREAM_DVM+index]   = dvm_response_error[index];
+      stream_request[STREAM_DVM+index] = dvm_response_valid[index] &&
+          i_stream_room[index%NUM_CLUSTERS];
+      stream_port[STREAM_DVM+index] = PORT_WIDTH'(index % NUM_CLUSTERS);
+      stream_id[STREAM_DVM+index] = dvm_response_id[index];
+      stream_error[STREAM_DVM+index] = dvm_response_error[index];
     end
-    stream_request[STREAM_ERROR] = error_response_valid_r && !error_response_write_r;
+    stream_request[STREAM_ERROR] = error_response_valid_r && !error_response_write_r && error_room;
     stream_port[STREAM_ERROR]    = error_response_port_r;
     stream_id[STREAM_ERROR]      = error_response_id_r;
     stream_error[STREAM_ERROR]   = 1'b1;

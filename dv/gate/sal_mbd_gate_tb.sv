@@ -62,6 +62,7 @@ module sal_mbd_gate_tb;
       .i_dvm_complete_cr     ({CLUSTERS{1'b0}}),
       .o_stream_valid        (stream_valid),
       .i_stream_ready        (1'b1),
+      .i_stream_room         ({PORTS{1'b1}}),
       .o_stream              (stream),
       .o_b_valid             (b_valid),
       .i_b_ready             ({PORTS{1'b1}}),
