@@ -4,6 +4,7 @@ dv/tb/sal_tb_if.sv
 dv/tb/sal_tb_pkg.sv
 dv/tests/sal_test_pkg.sv
 dv/tests/sal_review_test_pkg.sv
+dv/tests/sal_progress_dvm_test_pkg.sv
 dv/tests/sal_review2_test_pkg.sv
 dv/tests/sal_model_test_pkg.sv
 dv/tests/sal_error_test_pkg.sv

@@ -75,6 +75,10 @@ class sal_tb_cluster extends sal_tb_requester;
   int unsigned      snoops_answered;
   int unsigned      stores;
   int               dvm_complete_expected;
+  int               dvm_complete_delay;
+  bit               complete_first;
+  sal_tb_request    complete_waiting      [           $];
+  longint           complete_due          [           $];
   bit               stream_evict;
   int               stream_keep                           = 32;
   line_t            stream_held           [           $];
@@ -113,13 +117,15 @@ class sal_tb_cluster extends sal_tb_requester;
     wack_queue.delete();
     snoops.delete();
     cd_queue.delete();
+    complete_waiting.delete();
+    complete_due.delete();
     ac_valid_since = -1;
   endfunction
 
   virtual function bit busy();
     return outstanding() != 0 || rack_queue.size() != 0 || wack_queue.size() != 0 ||
            snoops.size() != 0 || cd_queue.size() != 0 || stray_cr != 0 || stray_cd != 0 ||
-           stray_wack != 0;
+           stray_wack != 0 || complete_waiting.size() != 0;
   endfunction
 
   // ==========================================================================
@@ -210,6 +216,22 @@ class sal_tb_cluster extends sal_tb_requester;
     return request;
   endfunction
 
+  // Requester rule 8: nothing submitted after a barrier is issued until both
+  // halves are answered, except a DVM Complete, which another cluster's Sync
+  // may be waiting for
+  function void check_barrier_rule(sal_tb_request request);
+    if (request.is_barrier() || request.opcode == OP_DVM_COMPLETE) return;
+    foreach (reads[index]) check_behind_barrier(request, reads[index]);
+    foreach (writes[index]) check_behind_barrier(request, writes[index]);
+  endfunction
+
+  function void check_behind_barrier(sal_tb_request request, sal_tb_request open);
+    if (open.is_barrier() && !open.rejected && open.submit_edge < request.submit_edge)
+      tb_fail($sformatf(
+              "%s: %s issued while %s is outstanding", name, request.describe(), open.describe()
+              ));
+  endfunction
+
   function line_mask_t random_strobe(int first_beat, int last_beat);
     line_mask_t window = beat_mask(first_beat, last_beat);
     line_mask_t strobe = '0;
@@ -223,6 +245,7 @@ class sal_tb_cluster extends sal_tb_requester;
 
   virtual function void on_issue(sal_tb_request request);
     if (request.rejected) return;
+    check_barrier_rule(request);
     if (request.opcode inside {OP_READ_ONCE, OP_READ_NO_SNOOP})
       request.window = env.ref_model.open_window(request.line);
     if (request.opcode inside {OP_WRITE_UNIQUE, OP_WRITE_LINE_UNIQUE, OP_WRITE_NO_SNOOP})
@@ -590,10 +613,27 @@ class sal_tb_cluster extends sal_tb_requester;
     if (snoop.op == SNP_DVM_COMPLETE) dvm_complete_expected--;
     if (snoop.op == SNP_DVM_SYNC) begin
       sal_tb_request request = new(port, OP_DVM_COMPLETE, '0, 0, 0);
-      request.id  = dvm_complete_id();
       snoop.reply = request;
-      submit(request);
+      if (dvm_complete_delay == 0) begin
+        send_complete(request);
+      end else begin
+        complete_waiting.push_back(request);
+        complete_due.push_back(current_edge + longint'(dvm_complete_delay));
+      end
     end
+  endfunction
+
+  // The ID is drawn when the DVM Complete is sent, against the reads open
+  // then. With complete_first it passes every AR request not yet presented.
+  function void send_complete(sal_tb_request request);
+    int place;
+
+    request.id = dvm_complete_id();
+    submit(request);
+    if (!complete_first) return;
+    void'(ar_queue.pop_back());
+    place = (ar_queue.size() != 0 && ar_queue[0].addr_valid_edge >= 0) ? 1 : 0;
+    ar_queue.insert(place, request);
   endfunction
 
   // First ID from a random start that no line read of the port holds, and
@@ -651,6 +691,10 @@ class sal_tb_cluster extends sal_tb_requester;
     bit                    cd_open;
 
     if (traffic_enable || stream_enable) generate_traffic();
+    while (complete_waiting.size() != 0 && complete_due[0] <= current_edge) begin
+      void'(complete_due.pop_front());
+      send_complete(complete_waiting.pop_front());
+    end
     super.drive();
 
     port_if.ac_ready = rng.chance(ac_ready_percent);
@@ -714,5 +758,7 @@ class sal_tb_cluster extends sal_tb_requester;
     tb_note($sformatf("  %s: RACK due for %s", name, rack_queue[index].describe()));
     foreach (wack_queue[index])
     tb_note($sformatf("  %s: WACK due for %s", name, wack_queue[index].describe()));
+    foreach (complete_waiting[index])
+    tb_note($sformatf("  %s: DVM Complete due at %0d", name, complete_due[index]));
   endfunction
 endclass

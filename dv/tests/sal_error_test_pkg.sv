@@ -435,6 +435,75 @@ package sal_error_test_pkg;
     env.wait_done(first_write);
   endtask
 
+  // A refused WriteBack, WriteClean or CleanUnique has no effect, so C1
+  // keeps its line as it was and the filter still marks it. C2's request to
+  // the line then snoops C1, which answers from the state it kept. For the
+  // CleanUnique, C3 shares the line and must be snooped too.
+  task automatic refused_line_kept_case(sal_tb_env env, sal_opcode_e opcode, check_e check,
+                                        ref line_t next_line);
+    line_t         line = next_line;
+    sal_tb_request refused;
+    sal_tb_request reader;
+    sal_tb_snoop   snoop;
+    cache_state_e  kept;
+    int            holder_start;
+    int            sharer_start;
+
+    next_line += 2;
+    env.cluster[1].policy = SNOOP_POLICY_KEEP;
+    env.cluster[3].policy = SNOOP_POLICY_KEEP;
+    if (opcode == OP_CLEAN_UNIQUE) begin
+      env.transact(env.cluster[1].make_request(OP_READ_SHARED, line));
+      env.transact(env.cluster[3].make_request(OP_READ_SHARED, line));
+    end else begin
+      make_unique(env, 1, line, 1'b1);
+    end
+    kept = env.cluster[1].state_of(line);
+
+    refused                = env.cluster[1].make_request(opcode, line);
+    refused.rejected       = 1'b1;
+    refused.error_expected = 1'b1;
+    refused.write_data     = {8{64'hDEAD_0000_0000_0000 | 64'(refused.serial)}};
+    case (check)
+      CHECK_BURST_FIXED: refused.burst = BURST_FIXED;
+      CHECK_BURST_WRAP:  refused.burst = BURST_WRAP;
+      default:           refused.size = SIZE_8B;
+    endcase
+    env.transact(refused);
+    if (env.cluster[1].state_of(line) != kept)
+      tb_fail($sformatf(
+              "C1 holds line 0x%0h in %s after refused %s, expected %s",
+              line,
+              state_name(env.cluster[1].state_of(line)),
+              refused.describe(),
+              state_name(kept)
+              ));
+
+    holder_start = env.cluster[1].snoop_log.size();
+    sharer_start = env.cluster[3].snoop_log.size();
+    reader       = env.cluster[2].make_request(
+        opcode == OP_WRITE_BACK ? OP_READ_SHARED : OP_READ_UNIQUE, line);
+    env.transact(reader);
+    snoop = find_snoop(env, 1, line, holder_start);
+    if (snoop == null || snoop.state_before != kept)
+      tb_fail($sformatf(
+              "%s after refused %s: C1 was not snooped in the state it kept (%s)",
+              reader.describe(),
+              refused.describe(),
+              state_name(kept)
+              ));
+    if (opcode == OP_CLEAN_UNIQUE && find_snoop(env, 3, line, sharer_start) == null)
+      tb_fail($sformatf(
+              "%s after refused %s: the sharer C3 was not snooped", reader.describe(),
+              refused.describe()));
+    if (opcode == OP_WRITE_BACK && reader.read_resp.is_shared != 1'b1)
+      tb_fail($sformatf("%s: IsShared clear while C1 kept its copy", reader.describe()));
+    env.cluster[1].policy = SNOOP_POLICY_RANDOM;
+    env.cluster[3].policy = SNOOP_POLICY_RANDOM;
+    tb_trace($sformatf("%s refused, C1 kept %s and was snooped by %s", refused.describe(),
+                       state_name(kept), reader.describe()));
+  endtask
+
   task automatic test_error_write_drain(sal_tb_env env);
     int    ports[3] = '{1, io_port(0), 3};
     line_t next_line = 34'h0_E000;
@@ -459,8 +528,12 @@ package sal_error_test_pkg;
       if (kind == CHECK_CLUSTER_DISABLED) set_enables(env, '1);
     end
     second_barrier_case(env, 1, next_line);
+    refused_line_kept_case(env, OP_WRITE_BACK, CHECK_BURST_FIXED, next_line);
+    refused_line_kept_case(env, OP_WRITE_CLEAN, CHECK_SIZE, next_line);
+    refused_line_kept_case(env, OP_CLEAN_UNIQUE, CHECK_BURST_WRAP, next_line);
     tb_note($sformatf("%0d refused writes checked, %0d with all W beats taken before AW", cases,
                       w_first));
+    tb_note("refused WriteBack, WriteClean and CleanUnique left the line with its holder");
     env.finish();
   endtask
 

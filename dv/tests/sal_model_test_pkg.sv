@@ -6,6 +6,8 @@ package sal_model_test_pkg;
   import sal_pkg::*;
   import sal_tb_pkg::*;
   import sal_test_pkg::*;
+  import sal_progress_dvm_test_pkg::SYNC_WINDOW_CR;
+  import sal_progress_dvm_test_pkg::SYNC_WINDOW_R;
 
   // ==========================================================================
   // Full-size filter geometry
@@ -637,6 +639,7 @@ package sal_model_test_pkg;
   localparam bit [7:0] DVM_COMPLETE_ID = 8'h00;
   localparam bit [7:0] DVM_MESSAGE_ID = 8'h30;
   localparam bit [7:0] DVM_SYNC_ID = 8'h31;
+  localparam int SYNC_COMPLETE_DELAY = 40;
   localparam bit [7:0] BARRIER_ID = 8'h40;
   localparam int LINE_IDS = 4;
 
@@ -1016,30 +1019,123 @@ package sal_model_test_pkg;
   // DVM Syncs from two clusters at once
   // ==========================================================================
 
+  // The DVM Complete snoop that ends a Sync, the first one after its handshake
+  function automatic sal_tb_snoop sync_complete(sal_tb_env env, sal_tb_request sync);
+    foreach (env.cluster[sync.port].snoop_log[index])
+    if (env.cluster[sync.port].snoop_log[index].op == SNP_DVM_COMPLETE &&
+        env.cluster[sync.port].snoop_log[index].accept_edge > sync.issue_edge)
+      return env.cluster[sync.port].snoop_log[index];
+    return null;
+  endfunction
+
+  // A second Sync taken more than the window before the later of the first
+  // Sync's DVM Complete CR and R handshake is refused, and one taken in that
+  // cycle or after it is accepted. Inside the window the outcome is free.
+  function automatic void check_sync_pair(sal_tb_env env, sal_tb_request first,
+                                          sal_tb_request second);
+    sal_tb_snoop complete = sync_complete(env, first);
+    bit          r_later;
+    longint      later;
+    int          window;
+
+    if (complete == null || !complete.cr_taken)
+      tb_fail($sformatf("%s got no DVM Complete snoop answer", first.describe()));
+    r_later = first.done_edge > complete.cr_edge;
+    later   = r_later ? first.done_edge : complete.cr_edge;
+    window  = r_later ? SYNC_WINDOW_R : SYNC_WINDOW_CR;
+    if (second.rejected && second.issue_edge + 64'(window) >= later)
+      tb_fail($sformatf(
+              "%s was taken at %0d, inside the window before %0d, so the case was not shown",
+              second.describe(),
+              second.issue_edge,
+              later
+              ));
+    if (!second.rejected && second.issue_edge < later)
+      tb_fail($sformatf(
+              "%s was taken at %0d, before the previous Sync ended at %0d",
+              second.describe(),
+              second.issue_edge,
+              later
+              ));
+  endfunction
+
   // Each of C1 and C3 issues its next Sync as soon as its previous one has
   // ended, while the other's Sync is in flight. Every Sync must get OKAY.
+  // Every fourth round, a second Sync follows the handshake of the first at
+  // once and must get SLVERR. The targets send their DVM Complete after
+  // SYNC_COMPLETE_DELAY cycles, which keeps that second Sync well outside the
+  // window before the first ends.
   task automatic test_dvm_sync_concurrent(sal_tb_env env);
     int            origins     [           2] = '{1, 3};
     int            rounds = 40;
     sal_tb_request syncs       [NUM_CLUSTERS];
+    sal_tb_request early       [NUM_CLUSTERS];
+    sal_tb_request early_after [NUM_CLUSTERS];
     int            issued      [NUM_CLUSTERS];
+    sal_tb_request firsts      [$];
+    sal_tb_request seconds     [$];
+    int            refused = 0;
 
     env.set_snoop_delay(1, 16);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
+      env.cluster[cluster].dvm_complete_delay = SYNC_COMPLETE_DELAY;
     start(env);
 
     while (issued[origins[0]] < rounds || issued[origins[1]] < rounds) begin
       env.wait_edges(1);
       foreach (origins[entry]) begin
         int cluster = origins[entry];
-        if (issued[cluster] == rounds || sync_outstanding(env, cluster, syncs[cluster])) continue;
-        syncs[cluster] =
-            new_request(cluster, OP_DVM_SYNC, line_t'(34'(issued[cluster] + 1)), DVM_SYNC_ID);
-        env.cluster[cluster].submit(syncs[cluster]);
+
+        // The cluster model counts a DVM Complete for every Sync response
+        if (early[cluster] != null && early[cluster].done) begin
+          env.cluster[cluster].dvm_complete_expected--;
+          refused++;
+          early[cluster] = null;
+        end
+        if (syncs[cluster] != null && syncs[cluster].issued && !syncs[cluster].done &&
+            early[cluster] == null && issued[cluster] % 4 == 2 &&
+            early_after[cluster] != syncs[cluster]) begin
+          early[cluster] = new_request(cluster, OP_DVM_SYNC, line_t'(34'h100 + 34'(issued[cluster])),
+                                       DVM_SYNC_ID + 8'h1);
+          early[cluster].error_expected = 1'b1;
+          early[cluster].rejected       = 1'b1;
+          env.cluster[cluster].submit(early[cluster]);
+          early_after[cluster] = syncs[cluster];
+          firsts.push_back(syncs[cluster]);
+          seconds.push_back(early[cluster]);
+        end
+
+        if (issued[cluster] == rounds || early[cluster] != null ||
+            sync_outstanding(env, cluster, syncs[cluster]))
+          continue;
+        if (syncs[cluster] != null) begin
+          sal_tb_request next =
+              new_request(cluster, OP_DVM_SYNC, line_t'(34'(issued[cluster] + 1)), DVM_SYNC_ID);
+          env.cluster[cluster].submit(next);
+          firsts.push_back(syncs[cluster]);
+          seconds.push_back(next);
+          syncs[cluster] = next;
+        end else begin
+          syncs[cluster] =
+              new_request(cluster, OP_DVM_SYNC, line_t'(34'(issued[cluster] + 1)), DVM_SYNC_ID);
+          env.cluster[cluster].submit(syncs[cluster]);
+        end
         issued[cluster]++;
       end
     end
     foreach (origins[entry])
-      while (sync_outstanding(env, origins[entry], syncs[origins[entry]])) env.wait_edges(1);
+      while (sync_outstanding(env, origins[entry], syncs[origins[entry]]) ||
+             early[origins[entry]] != null) begin
+        env.wait_edges(1);
+        if (early[origins[entry]] != null && early[origins[entry]].done) begin
+          env.cluster[origins[entry]].dvm_complete_expected--;
+          refused++;
+          early[origins[entry]] = null;
+        end
+      end
+    foreach (firsts[index]) check_sync_pair(env, firsts[index], seconds[index]);
+    tb_note($sformatf("%0d Sync pairs checked, %0d second Syncs refused", firsts.size(), refused));
+    if (refused == 0) tb_fail("no second Sync was sent, so the refused side was not shown");
     env.finish();
   endtask
 

@@ -14,6 +14,11 @@ package sal_review3_test_pkg;
   import sal_review_test_pkg::wait_issued;
   import sal_review_test_pkg::check_timeout;
   import sal_system_test_pkg::payload;
+  import sal_progress_dvm_test_pkg::terms_t;
+  import sal_progress_dvm_test_pkg::hammer_terms;
+  import sal_progress_dvm_test_pkg::dvm_message_bound;
+  import sal_progress_dvm_test_pkg::SYNC_WINDOW_CR;
+  import sal_progress_dvm_test_pkg::SYNC_WINDOW_R;
 
   // ==========================================================================
   // Constants
@@ -37,7 +42,6 @@ package sal_review3_test_pkg;
   localparam int STREAM_LINES = 64;
   localparam int SLOW_SNOOP_DELAY = 200;
   localparam int STREAM_WARMUP = 500;
-  localparam int DVM_LIMIT = 2000;
 
   // Cycles for a DVM record to move on after the event waited for
   localparam int SYNC_SETTLE = 20;
@@ -170,35 +174,97 @@ package sal_review3_test_pkg;
   endtask
 
   // ==========================================================================
-  // Second Sync after the DVM Complete CR but before the first Sync's R
+  // Second Sync on both sides of the window of the first
   // ==========================================================================
 
-  // C0 holds RREADY low, so the R beat of its first Sync waits at the port
-  // while the targets complete it and C0 answers the DVM Complete snoop. The
-  // first Sync still counts against C0 until its R handshake, so a second
-  // Sync handshaken before then is refused with SLVERR.
+  task automatic wait_complete_snoop(sal_tb_env env, bit answered, output sal_tb_snoop complete);
+    longint start_edge = current_edge;
+    do begin
+      env.wait_edges(1);
+      complete = null;
+      foreach (env.cluster[0].snoop_log[index])
+      if (env.cluster[0].snoop_log[index].op == SNP_DVM_COMPLETE &&
+          (env.cluster[0].snoop_log[index].cr_taken || !answered))
+        complete = env.cluster[0].snoop_log[index];
+      check_timeout(start_edge, 2000, "no DVM Complete snoop reached C0");
+    end while (complete == null);
+  endtask
+
+  // A second Sync handshaken more than the window before the later of the
+  // first Sync's DVM Complete CR and R handshake must be refused
+  function automatic void expect_refused(sal_tb_request first, sal_tb_snoop complete,
+                                         sal_tb_request second);
+    bit r_later = first.done_edge > complete.cr_edge;
+    longint later = r_later ? first.done_edge : complete.cr_edge;
+    int window = r_later ? SYNC_WINDOW_R : SYNC_WINDOW_CR;
+    tb_note($sformatf(
+            "DVM Complete CR at %0d, first Sync R at %0d, second Sync taken at %0d",
+            complete.cr_edge,
+            first.done_edge,
+            second.issue_edge
+            ));
+    if (second.issue_edge + 64'(window) >= later)
+      tb_fail($sformatf(
+              "the second Sync was taken inside the %0d-cycle window, so the case was not shown",
+              window
+              ));
+    if (second.read_resp.resp != RESP_SLVERR)
+      tb_fail($sformatf("%s accepted while the first Sync still counted", second.describe()));
+  endfunction
+
+  // A Sync handshaken in or after the cycle of the later of the two events is accepted
+  task automatic expect_accepted(sal_tb_env env, sal_tb_request first, sal_tb_snoop complete,
+                                 bit [7:0] id, int round);
+    sal_tb_request next = new_request(0, OP_DVM_SYNC, payload(0, round), id, 0, 0);
+    longint later = first.done_edge > complete.cr_edge ? first.done_edge : complete.cr_edge;
+    sal_tb_snoop   next_complete;
+
+    env.cluster[0].submit(next);
+    env.wait_acked(next);
+    if (next.issue_edge < later)
+      tb_fail("the next Sync was taken before the first had ended, so the case was not shown");
+    wait_complete_snoop_after(env, next, next_complete);
+    tb_note($sformatf(
+            "next Sync taken at %0d, %0d cycles after the first ended, answered %s",
+            next.issue_edge,
+            next.issue_edge - later,
+            next.read_resp.resp.name()
+            ));
+  endtask
+
+  task automatic wait_complete_snoop_after(sal_tb_env env, sal_tb_request sync,
+                                           output sal_tb_snoop complete);
+    longint start_edge = current_edge;
+    do begin
+      env.wait_edges(1);
+      complete = null;
+      foreach (env.cluster[0].snoop_log[index])
+      if (env.cluster[0].snoop_log[index].op == SNP_DVM_COMPLETE &&
+          env.cluster[0].snoop_log[index].accept_edge > sync.issue_edge &&
+          env.cluster[0].snoop_log[index].cr_taken)
+        complete = env.cluster[0].snoop_log[index];
+      check_timeout(start_edge, 2000, $sformatf("%s did not end", sync.describe()));
+    end while (complete == null);
+  endtask
+
+  // First case: C0 holds RREADY low, so the R beat of its first Sync waits
+  // at the port while the targets complete it and C0 answers the DVM
+  // Complete snoop. The first Sync still counts against C0 until its R
+  // handshake, so a second Sync handshaken before then is refused with
+  // SLVERR. Second case: C0 answers the DVM Complete snoop late, after the R
+  // of its Sync, and a second Sync taken before that CR is refused. In both
+  // cases a Sync taken after the later of the two events is accepted.
   task automatic test_review3_sync_before_r(sal_tb_env env);
     sal_tb_request first;
     sal_tb_request second;
     sal_tb_snoop   complete;
-    longint        start_edge;
 
     start(env);
     env.port[0].r_ready_percent = 0;
     first = new_request(0, OP_DVM_SYNC, payload(0, 310), FIRST_SYNC_ID, 0, 0);
     env.cluster[0].submit(first);
     wait_issued(env, first);
-
-    start_edge = current_edge;
-    do begin
-      env.wait_edges(1);
-      complete = null;
-      foreach (env.cluster[0].snoop_log[index])
-      if (env.cluster[0].snoop_log[index].op == SNP_DVM_COMPLETE &&
-          env.cluster[0].snoop_log[index].cr_taken)
-        complete = env.cluster[0].snoop_log[index];
-      check_timeout(start_edge, 2000, "C0 did not answer the DVM Complete of its Sync");
-    end while (complete == null);
+    wait_complete_snoop(env, 1'b1, complete);
     env.wait_edges(SYNC_SETTLE);
     if (first.done) tb_fail("the first Sync was answered with RREADY low");
 
@@ -207,29 +273,54 @@ package sal_review3_test_pkg;
     second.rejected       = 1'b1;
     env.cluster[0].submit(second);
     wait_issued(env, second);
-    tb_note($sformatf(
-            "DVM Complete CR at %0d, second Sync taken at %0d, first Sync R still held: %0d",
-            complete.cr_edge,
-            second.issue_edge,
-            !first.done
-            ));
     if (first.done) tb_fail("the first Sync was answered before the second was taken");
     env.wait_edges(SYNC_SETTLE);
     env.port[0].r_ready_percent = 100;
     env.wait_acked(first);
     env.wait_acked(second);
-    tb_note($sformatf(
-            "DVM Complete CR at %0d, second Sync taken at %0d, first Sync R at %0d",
-            complete.cr_edge,
-            second.issue_edge,
-            first.done_edge
-            ));
-    if (second.issue_edge >= first.done_edge)
-      tb_fail("the second Sync was taken after the R of the first, so the case was not shown");
-    if (second.read_resp.resp != RESP_SLVERR)
-      tb_fail($sformatf(
-              "%s accepted while the first Sync waited for its R handshake", second.describe()));
+    expect_refused(first, complete, second);
+
+    // The cluster model counts a DVM Complete for every Sync response
+    env.cluster[0].dvm_complete_expected--;
+    expect_accepted(env, first, complete, FIRST_SYNC_ID, 312);
+
+    // DVM Complete CR later than the R
+    env.wait_idle();
+    env.cluster[0].snoop_delay_min = SLOW_CR_DELAY;
+    env.cluster[0].snoop_delay_max = SLOW_CR_DELAY;
+    first = new_request(0, OP_DVM_SYNC, payload(0, 313), FIRST_SYNC_ID, 0, 0);
+    env.cluster[0].submit(first);
+    env.wait_acked(first);
+    wait_complete_snoop_after_accept(env, first, complete);
+    second                = new_request(0, OP_DVM_SYNC, payload(0, 314), SECOND_SYNC_ID, 0, 0);
+    second.error_expected = 1'b1;
+    second.rejected       = 1'b1;
+    env.cluster[0].submit(second);
+    env.wait_acked(second);
+    while (!complete.cr_taken) env.wait_edges(1);
+    expect_refused(first, complete, second);
+    env.cluster[0].dvm_complete_expected--;
+    env.cluster[0].snoop_delay_min = 1;
+    env.cluster[0].snoop_delay_max = 8;
+    expect_accepted(env, first, complete, FIRST_SYNC_ID, 315);
     env.finish();
+  endtask
+
+  // The DVM Complete snoop of the Sync, accepted and not yet answered
+  task automatic wait_complete_snoop_after_accept(sal_tb_env env, sal_tb_request sync,
+                                                  output sal_tb_snoop complete);
+    longint start_edge = current_edge;
+    do begin
+      env.wait_edges(1);
+      complete = null;
+      foreach (env.cluster[0].snoop_log[index])
+      if (env.cluster[0].snoop_log[index].op == SNP_DVM_COMPLETE &&
+          env.cluster[0].snoop_log[index].accept_edge > sync.issue_edge)
+        complete = env.cluster[0].snoop_log[index];
+      check_timeout(start_edge, 2000, $sformatf("%s got no DVM Complete snoop", sync.describe()));
+    end while (complete == null);
+    if (complete.cr_taken)
+      tb_fail("C0 answered the DVM Complete snoop at once, so the case was not shown");
   endtask
 
   // ==========================================================================
@@ -334,17 +425,21 @@ package sal_review3_test_pkg;
   // C1 holds 64 lines unique and answers each snoop after SLOW_SNOOP_DELAY
   // cycles, and the three I/O ports keep ReadOnce requests to those lines
   // outstanding, so the snoop queue of C1 stays nearly full. A DVM message
-  // of C0 sent meanwhile must still be forwarded and answered. No bound is
-  // specified for DVM requests, so the 2,000-cycle completion target of the
-  // requirements is used as the limit.
+  // of C0 sent meanwhile must meet the DVM message bound with the snoop
+  // answer time of C1, 64 lines in use and no other response of C0.
   task automatic test_review3_dvm_behind_snoop_stream(sal_tb_env env);
     line_t         lines       [$];
     sal_tb_request takes       [$];
     sal_tb_request message;
-    longint        start_edge;
+    terms_t        terms = hammer_terms();
+    int            bound;
     longint        wait_cycles;
     string         outcome;
 
+    terms.lines         = STREAM_LINES;
+    terms.snoop_latency = SLOW_SNOOP_DELAY + BEATS_PER_LINE;
+    terms.outstanding   = 1;
+    bound               = dvm_message_bound(terms, 0);
     start(env);
     for (int index = 0; index < STREAM_LINES; index++) begin
       sal_tb_request take;
@@ -369,9 +464,9 @@ package sal_review3_test_pkg;
     message = new_request(0, OP_DVM_MESSAGE, payload(0, 320), DVM_MESSAGE_ID, 0, 0);
     env.cluster[0].submit(message);
     wait_issued(env, message);
-    start_edge = current_edge;
-    while (!message.done && current_edge - start_edge < longint'(DVM_LIMIT)) env.wait_edges(1);
-    wait_cycles = current_edge - start_edge;
+    while (!message.done && current_edge - message.addr_valid_edge <= longint'(bound))
+      env.wait_edges(1);
+    wait_cycles = current_edge - message.addr_valid_edge;
     outcome = message.done ? "answered" : "still waiting";
     tb_note($sformatf(
             "DVM message %s after %0d cycles, C1 answered %0d snoops",
@@ -382,13 +477,15 @@ package sal_review3_test_pkg;
     for (int io = 0; io < NUM_IO_PORTS; io++) env.io[io].traffic_enable = 1'b0;
     env.wait_acked(message);
     tb_note($sformatf(
-            "DVM message answered %0d cycles after its handshake",
-            message.done_edge - message.issue_edge
+            "DVM message answered %0d cycles after its first VALID, bound %0d",
+            message.done_edge - message.addr_valid_edge,
+            bound
             ));
-    if (wait_cycles >= longint'(DVM_LIMIT))
+    if (message.done_edge - message.addr_valid_edge > longint'(bound))
       tb_fail($sformatf(
-              "DVM message of C0 not answered within %0d cycles while snoops to C1 kept coming",
-              DVM_LIMIT
+              "DVM message of C0 took %0d cycles from its first VALID while snoops to C1 kept coming, bound %0d",
+              message.done_edge - message.addr_valid_edge,
+              bound
               ));
     env.cluster[1].snoop_delay_min = 1;
     env.cluster[1].snoop_delay_max = 8;
