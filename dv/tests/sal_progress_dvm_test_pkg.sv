@@ -259,7 +259,7 @@ package sal_progress_dvm_test_pkg;
     complete = null;
     while (!sync.done || complete == null || !complete.cr_taken) begin
       env.wait_edges(1);
-      if (complete == null) complete = complete_snoop(env, sync);
+      if (complete == null && sync.issued) complete = complete_snoop(env, sync);
       check_timeout(start_edge, limit, $sformatf("%s did not end", sync.describe()));
     end
   endtask

@@ -274,7 +274,7 @@ package sal_review3_test_pkg;
     env.cluster[0].submit(second);
     wait_issued(env, second);
     if (first.done) tb_fail("the first Sync was answered before the second was taken");
-    env.wait_edges(SYNC_SETTLE);
+    env.wait_edges(SYNC_SETTLE + SYNC_WINDOW_R);
     env.port[0].r_ready_percent = 100;
     env.wait_acked(first);
     env.wait_acked(second);
