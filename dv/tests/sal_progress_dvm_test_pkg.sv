@@ -178,6 +178,9 @@ package sal_progress_dvm_test_pkg;
   // ==========================================================================
 
   localparam bit [7:0] BARRIER_ID = 8'h48;
+
+  // The first request after reset waits for the filter clear
+  localparam line_t OPEN_LINE = 34'h0_EF00;
   localparam bit [7:0] SYNC_ID = 8'h5A;
   localparam bit [7:0] MESSAGE_ID = 8'h60;
 
@@ -186,11 +189,13 @@ package sal_progress_dvm_test_pkg;
 
   // Slow cluster
   localparam line_t SLOW_BASE = 34'h0_F000;
-  localparam int SLOW_LINES = 16;
+  localparam int IO_OUTSTANDING = 20;
+  localparam int SLOW_LINES = 2 * IO_OUTSTANDING;
   localparam line_t SHARED_BASE = 34'h0_F100;
   localparam int SHARED_LINES = 8;
   localparam int RATE_WARMUP = 1000;
   localparam int RATE_WINDOW = 8000;
+  localparam int SLOW_FULL_PERCENT = 75;
 
   // Port independence
   localparam int INDEPENDENCE_ROUNDS = 12;
@@ -298,14 +303,15 @@ package sal_progress_dvm_test_pkg;
     sal_tb_rng     rng;
     bit            enable;
     sal_tb_request requests[$];
+    int unsigned   slow_full;
 
     function new(sal_tb_env env);
       this.env = env;
       this.rng = new(env.seed, 40);
     endfunction
 
-    // Each I/O port keeps eight ReadOnce requests on its own half of C3's
-    // lines, one per line, so rule R6 never holds one
+    // Each I/O port keeps IO_OUTSTANDING ReadOnce requests on its own half
+    // of C3's lines, one per line, so rule R6 never holds one
     function void io_step(int io);
       sal_tb_io_master master = env.io[io];
       int              half = SLOW_LINES / 2;
@@ -313,9 +319,9 @@ package sal_progress_dvm_test_pkg;
         line_t         line = SLOW_BASE + LINE_ADDR_WIDTH'(io * half + index);
         sal_tb_request request;
         int            id;
-        if (master.outstanding() >= HAMMER_OUTSTANDING) return;
+        if (master.outstanding() >= IO_OUTSTANDING) return;
         if (reads_line(master, line)) continue;
-        id = master.free_id(HAMMER_OUTSTANDING);
+        id = master.free_id(IO_OUTSTANDING);
         if (id < 0) return;
         request    = new(master.port, OP_READ_ONCE, line);
         request.id = 8'(id);
@@ -345,6 +351,7 @@ package sal_progress_dvm_test_pkg;
       forever begin
         env.wait_edges(1);
         if (!enable) continue;
+        if (env.cluster[3].snoops_in_flight() == SNOOPS_IN_FLIGHT) slow_full++;
         for (int io = 0; io < 2; io++) io_step(io);
         for (int index = 0; index < 2; index++) cluster_step(index);
       end
@@ -366,6 +373,7 @@ package sal_progress_dvm_test_pkg;
 
     terms.lines        = SLOW_LINES + SHARED_LINES;
     terms.memory_lines = SLOW_LINES + SHARED_LINES;
+    terms.outstanding  = IO_OUTSTANDING;
     terms.dvm_traffic  = 1'b0;
     bound              = line_bound(terms);
     start(env);
@@ -393,7 +401,8 @@ package sal_progress_dvm_test_pkg;
     join_none
     traffic.enable = 1'b1;
     env.wait_edges(RATE_WARMUP);
-    window_start = current_edge;
+    window_start      = current_edge;
+    traffic.slow_full = 0;
     env.wait_edges(RATE_WINDOW);
     window_end     = current_edge;
     traffic.enable = 1'b0;
@@ -409,14 +418,23 @@ package sal_progress_dvm_test_pkg;
         completed++;
     end
     tb_note($sformatf(
-            "C3 answering after %0d cycles: C0 and C1 completed %0d in %0d cycles, C3 answered %0d snoops, slowest request %0d cycles, bound %0d",
+            "C3 answering after %0d cycles: C0 and C1 completed %0d in %0d cycles, C3 answered %0d snoops with %0d in flight for %0d cycles, slowest request %0d cycles, bound %0d",
             slow_delay,
             completed,
             RATE_WINDOW,
             env.cluster[3].snoops_answered - snoops_before,
+            SNOOPS_IN_FLIGHT,
+            traffic.slow_full,
             worst,
             bound
             ));
+    if (slow_delay > 1 && 100 * traffic.slow_full < SLOW_FULL_PERCENT * RATE_WINDOW)
+      tb_fail($sformatf(
+              "C3 had %0d snoops in flight for only %0d of %0d cycles, so the case was not shown",
+              SNOOPS_IN_FLIGHT,
+              traffic.slow_full,
+              RATE_WINDOW
+              ));
   endtask
 
   task automatic test_snoop_slow_cluster(sal_tb_env env);
@@ -519,6 +537,7 @@ package sal_progress_dvm_test_pkg;
     sync_end_bound = sync_bound(terms);
 
     start(env);
+    env.transact(env.cluster[3].make_request(OP_READ_SHARED, OPEN_LINE));
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
       env.cluster[cluster].snoop_delay_min    = SLOW_ANSWER;
       env.cluster[cluster].snoop_delay_max    = SLOW_ANSWER;
@@ -678,6 +697,14 @@ package sal_progress_dvm_test_pkg;
     return count;
   endfunction
 
+  task automatic wait_posted(sal_tb_env env);
+    longint start_edge = current_edge;
+    while (posted_open(env, current_edge) == 0) begin
+      env.wait_edges(1);
+      check_timeout(start_edge, STREAM_WARMUP, "the stream left no posted write open");
+    end
+  endtask
+
   task automatic test_sync_barrier_write_stream(sal_tb_env env);
     sal_posted_stream stream = new(env);
     terms_t           terms = hammer_terms();
@@ -690,6 +717,7 @@ package sal_progress_dvm_test_pkg;
     terms.dvm_traffic    = 1'b0;
     bound                = sync_barrier_bound(terms, earlier_line_bound(terms));
     start(env);
+    env.transact(env.cluster[3].make_request(OP_READ_SHARED, OPEN_LINE));
     env.memory.fast              = 1'b1;
     env.memory.write_latency_min = POSTED_LATENCY;
     env.memory.write_latency_max = POSTED_LATENCY;
@@ -715,6 +743,7 @@ package sal_progress_dvm_test_pkg;
         env.io[0].submit(writes[index]);
       end
       foreach (writes[index]) wait_issued(env, writes[index]);
+      wait_posted(env);
       barrier_pair(NUM_CLUSTERS, OP_BARRIER_SYNC, BARRIER_ID, read_half, write_half);
       env.io[0].submit(read_half);
       env.io[0].submit(write_half);
