@@ -195,7 +195,8 @@ unique), updated from requests, responses and snoop answers.
    * - P5
      - ``p5_within_bound``
      - Every request gets its last R beat or its B within
-       ``COMPLETION_BOUND`` cycles of its request handshake.
+       ``COMPLETION_BOUND`` cycles of the first cycle in which its VALID
+       was driven.
    * - P5
      - ``p5_progress``
      - While any request is open, some handshake happens at a port at least
@@ -256,7 +257,7 @@ environment of each task.
    * - completion
      - P5
      - Lines 0x0 and 0x4 in a one-way filter, one MakeUnique or ReadOnce per
-       cluster and an idle I/O port, with ``COMPLETION_BOUND`` 26 and
+       cluster and an idle I/O port, with ``COMPLETION_BOUND`` 27 and
        ``PROGRESS_BOUND`` 12
    * - reach_snoop
      - witness
@@ -377,9 +378,11 @@ proved unbounded.
 4.2 Completion
 --------------
 
-The completion task checks ``p5_within_bound`` with ``COMPLETION_BOUND`` 26
-to depth 30. The check is not empty, because a request accepted in cycle 3
-must have completed by cycle 29, the last cycle checked. The bound was not
+The completion task checks ``p5_within_bound`` with ``COMPLETION_BOUND`` 27
+to depth 30, counted from the first VALID of each request. The check is not
+empty, because a request first valid in cycle 2, the cycle before AR and AW
+READY rise after reset, must have completed by cycle 29, the last cycle
+checked. The bound was not
 lowered further. The task runs where memory and clusters answer at the
 earliest cycle (``MAX_WAIT`` 0). There a cluster answers a snoop with CR in
 the cycle after AC and sends its CD beats back to back, memory starts a read

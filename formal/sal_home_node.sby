@@ -59,7 +59,7 @@ races:       read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/
 victims:     read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=1 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0011 -G CLUSTER_WRITE_OPS=8'h00 -G IO_READ_OPS=8'h01 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0
 reach_snoop: read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G MAX_WAIT=0 -G NUM_LINES=3 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h00F2 -G CLUSTER_WRITE_OPS=8'h48 -G IO_READ_OPS=8'h0A -G IO_WRITE_OPS=4'h2 -G FREE_IDS=0
 reach_dr7:   read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=1 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0011 -G CLUSTER_WRITE_OPS=8'h00 -G IO_READ_OPS=8'h01 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G SCRIPT=1
-completion:  read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=1 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0082 -G CLUSTER_WRITE_OPS=8'h00 -G IO_READ_OPS=8'h00 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G COMPLETION_BOUND=26 -G PROGRESS_BOUND=12
+completion:  read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=1 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0082 -G CLUSTER_WRITE_OPS=8'h00 -G IO_READ_OPS=8'h00 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G COMPLETION_BOUND=27 -G PROGRESS_BOUND=12
 reach_dr3:   read_slang -D FORMAL -D SYNTHESIS -f rtl/sal_home_node.f -f formal/sal_formal.f --top sal_formal_top -G RESET_CYCLES=1 -G SF_WAYS=1 -G MAX_WAIT=0 -G NUM_LINES=2 -G CLUSTER_REQUESTS=2 -G IO_REQUESTS=1 -G CLUSTER_READ_OPS=16'h0090 -G CLUSTER_WRITE_OPS=8'h08 -G IO_READ_OPS=8'h02 -G IO_WRITE_OPS=4'h0 -G FREE_IDS=0 -G SCRIPT=2
 prep -top sal_formal_top
 flatten

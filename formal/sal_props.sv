@@ -380,6 +380,33 @@ module sal_props
   end
 
   // ==========================================================================
+  // First VALID of each address request
+  // ==========================================================================
+
+  // Every bound runs from the first cycle in which VALID is driven, so a
+  // request that waits for READY carries the stamp of that cycle
+  logic   [NUM_PORTS-1:0] ar_waiting_r;
+  logic   [NUM_PORTS-1:0] aw_waiting_r;
+  stamp_t                 ar_first_r    [NUM_PORTS];
+  stamp_t                 aw_first_r    [NUM_PORTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!i_rst_n) begin
+        ar_waiting_r[p] <= 1'b0;
+        aw_waiting_r[p] <= 1'b0;
+        ar_first_r[p]   <= '0;
+        aw_first_r[p]   <= '0;
+      end else begin
+        ar_waiting_r[p] <= ar_valid[p] && !ar_ready[p];
+        aw_waiting_r[p] <= aw_valid[p] && !aw_ready[p];
+        if (ar_valid[p] && !ar_ready[p] && !ar_waiting_r[p]) ar_first_r[p] <= now_r;
+        if (aw_valid[p] && !aw_ready[p] && !aw_waiting_r[p]) aw_first_r[p] <= now_r;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Requester port events
   // ==========================================================================
 
@@ -418,13 +445,13 @@ module sal_props
       ar_record[p].where.watched = ar_record[p].where.watched && !is_mbd_op(ar[p].opcode);
       ar_record[p].opcode = ar[p].opcode;
       ar_record[p].beats = expected_beats(ar[p].opcode, ar[p].len);
-      ar_record[p].stamp = now_r;
+      ar_record[p].stamp = ar_waiting_r[p] ? ar_first_r[p] : now_r;
       aw_record[p].where =
           lookup(aw[p].addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH], watch_line, watch_valid);
       aw_record[p].where.watched = aw_record[p].where.watched && !is_mbd_op(aw[p].opcode);
       aw_record[p].opcode = aw[p].opcode;
       aw_record[p].beats = 3'd1;
-      aw_record[p].stamp = now_r;
+      aw_record[p].stamp = aw_waiting_r[p] ? aw_first_r[p] : now_r;
 
       r_known[p] = count_r[p][READ][r_group[p]] != '0;
       b_known[p] = count_r[p][WRITE][b_group[p]] != '0;
@@ -1035,12 +1062,15 @@ module sal_props
     end
   end
 
-  // P5, age of the oldest open request of each port
+  // P5, age of the oldest open request of each port, a request still
+  // waiting for its handshake included
   stamp_t oldest[NUM_PORTS];
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       oldest[p] = '0;
+      if (ar_waiting_r[p] && now_r - ar_first_r[p] > oldest[p]) oldest[p] = now_r - ar_first_r[p];
+      if (aw_waiting_r[p] && now_r - aw_first_r[p] > oldest[p]) oldest[p] = now_r - aw_first_r[p];
       for (int ch = 0; ch < 2; ch++) begin
         for (int g = 0; g < NUM_IDS; g++) begin
           if (count_r[p][ch][g] != '0 &&

@@ -275,7 +275,8 @@ module sal_tb;
     join_none
     begin
       bit found;
-      sal_error_test_pkg::run_error_test(test_name, env, found);
+      sal_progress_test_pkg::run_progress_test(test_name, env, found);
+      if (!found) sal_error_test_pkg::run_error_test(test_name, env, found);
       if (!found) sal_review_test_pkg::run_review_test(test_name, env, found);
       if (!found) sal_review2_test_pkg::run_review2_test(test_name, env, found);
       if (!found) sal_review3_test_pkg::run_review3_test(test_name, env, found);

@@ -50,6 +50,12 @@ class sal_tb_request;
   longint                   done_edge           = -1;
   longint                   ack_edge            = -1;
   longint                   ack_due_edge        = -1;
+
+  // Own requests of the port that can hold this one, counted at its first
+  // VALID: earlier ones to its line, and the chain of the one in the address
+  // register ahead of it (rule R6 of the interface specification)
+  int                       line_ahead;
+  int                       hold_rank;
   bit                       issued;
   bit                       w_sent;
   bit                       done;

@@ -31,8 +31,17 @@ class sal_tb_requester;
   int unsigned   issued_count;
   int unsigned   completed_count;
   int unsigned   error_responses;
+
+  // Completion from the handshake and from the first VALID
   longint        max_completion;
   string         max_completion_request;
+  longint        max_from_valid;
+  string         max_from_valid_request;
+  bit            keep_done;
+  sal_tb_request done_log               [$];
+
+  // Requests handshaken at the latest address handshake of the port
+  sal_tb_request last_taken             [$];
 
   // Streams of whole-line reads to lines used once
   bit            stream_enable;
@@ -52,6 +61,7 @@ class sal_tb_requester;
     w_queue.delete();
     reads.delete();
     writes.delete();
+    last_taken.delete();
     w_beat        = 0;
     current_read  = null;
     r_valid_since = -1;
@@ -151,6 +161,8 @@ class sal_tb_requester;
   endfunction
 
   function void address_taken(sal_tb_request request);
+    if (last_taken.size() != 0 && last_taken[0].issue_edge != current_edge) last_taken.delete();
+    last_taken.push_back(request);
     request.issued     = 1'b1;
     request.issue_edge = current_edge;
     issued_count++;
@@ -277,6 +289,11 @@ class sal_tb_requester;
       max_completion         = request.done_edge - request.issue_edge;
       max_completion_request = request.describe();
     end
+    if (request.done_edge - request.addr_valid_edge > max_from_valid) begin
+      max_from_valid         = request.done_edge - request.addr_valid_edge;
+      max_from_valid_request = request.describe();
+    end
+    if (keep_done) done_log.push_back(request);
     completed_count++;
     env.progress();
   endfunction
@@ -288,6 +305,50 @@ class sal_tb_requester;
     if (resp == RESP_OKAY && request.error_expected)
       tb_fail($sformatf("%s: OKAY response to %s, an error was expected", name, request.describe()
               ));
+  endfunction
+
+  // ==========================================================================
+  // First VALID
+  // ==========================================================================
+
+  // VALID driven now is sampled at the next edge. Only I/O requests can be
+  // held by rule R6, so a cluster request always ranks 0. The rank adds the
+  // earlier requests of the port to the line, or the rank of the request in
+  // the address register ahead of this one, whichever chain is longer.
+  function void first_valid(sal_tb_request request, ref sal_tb_request other_queue[$]);
+    sal_tb_request ahead[$];
+    bit            has_line = !is_mbd_op(request.opcode);
+
+    request.addr_valid_edge = current_edge + 1;
+    request.line_ahead      = 0;
+    request.hold_rank       = 0;
+    if (port < NUM_CLUSTERS) return;
+
+    // Earlier requests to the line
+    if (has_line) begin
+      foreach (reads[index])
+      if (reads[index].line == request.line && !is_mbd_op(reads[index].opcode))
+        request.line_ahead++;
+      foreach (writes[index])
+      if (writes[index].line == request.line && !is_mbd_op(writes[index].opcode))
+        request.line_ahead++;
+    end
+
+    // The address register and the hold register
+    foreach (last_taken[index]) if (!last_taken[index].done) ahead.push_back(last_taken[index]);
+    if (other_queue.size() != 0 && other_queue[0].addr_valid_edge >= 0) begin
+      ahead.push_back(other_queue[0]);
+      if (has_line && other_queue[0].line == request.line && !is_mbd_op(other_queue[0].opcode))
+        request.line_ahead++;
+    end
+
+    request.hold_rank = request.line_ahead;
+    foreach (ahead[index]) begin
+      bit same_line = has_line && !is_mbd_op(ahead[index].opcode) &&
+          ahead[index].line == request.line;
+      int rank = ahead[index].hold_rank + (same_line ? 1 : request.line_ahead);
+      if (rank > request.hold_rank) request.hold_rank = rank;
+    end
   endfunction
 
   // ==========================================================================
@@ -321,7 +382,7 @@ class sal_tb_requester;
     port_if.ar       = '0;
     ar_presented     = ar_queue.size() != 0 && ar_queue[0].addr_valid_edge >= 0;
     if (ar_queue.size() != 0 && (ar_presented || rng.chance(ar_valid_percent))) begin
-      if (ar_queue[0].addr_valid_edge < 0) ar_queue[0].addr_valid_edge = current_edge + 1;
+      if (ar_queue[0].addr_valid_edge < 0) first_valid(ar_queue[0], aw_queue);
       port_if.ar_valid = 1'b1;
       port_if.ar       = address_of(ar_queue[0]);
     end
@@ -333,7 +394,7 @@ class sal_tb_requester;
                        !aw_queue[0].w_sent && current_edge < aw_queue[0].submit_edge + 64;
     if (aw_queue.size() != 0 && !aw_held_back && (aw_presented || rng.chance(aw_valid_percent)))
     begin
-      if (aw_queue[0].addr_valid_edge < 0) aw_queue[0].addr_valid_edge = current_edge + 1;
+      if (aw_queue[0].addr_valid_edge < 0) first_valid(aw_queue[0], ar_queue);
       port_if.aw_valid = 1'b1;
       port_if.aw       = address_of(aw_queue[0]);
     end

@@ -13,7 +13,6 @@ package sal_error_test_pkg;
 
   localparam int SF_SETS = 2048;
   localparam int SF_WAYS = 16;
-  localparam int HAMMER_LIMIT = 2000;
   localparam int BANDWIDTH_TARGET_PERCENT = 90;
 
   localparam logic [4:0] OP_UNKNOWN_READ = 5'h0B;
@@ -1037,87 +1036,6 @@ package sal_error_test_pkg;
   // line clean with no data to give, so every ReadOnce takes two snoop rounds
   // and a memory read. All four clusters join the line while the I/O
   // requests are held.
-  task automatic held_io_round(sal_tb_env env, int round, line_t line, ref longint worst,
-                               ref string worst_request);
-    sal_tb_request requests[$];
-    sal_tb_request request;
-    sal_tb_rng     rng = new(env.seed, 400 + round);
-
-    for (int cluster = 0; cluster < 2; cluster++) begin
-      env.cluster[cluster].policy = SNOOP_POLICY_KEEP;
-      request = env.cluster[cluster].make_request(OP_READ_SHARED, line);
-      env.transact(request);
-    end
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) holder_answers(env, cluster, 1'b0);
-
-    for (int io = 0; io < NUM_IO_PORTS; io++)
-    for (int index = 0; index <= 2; index++) begin
-      request = new_request(io_port(io), OP_READ_ONCE, line, 8'(index));
-      env.io[io].submit(request);
-      requests.push_back(request);
-    end
-    env.wait_edges(rng.range(2, 24));
-    // The cluster model issues maintenance only from Invalid, so the
-    // CleanShared of a holder is built here
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      if (cluster < 2) begin
-        sal_tb_cache_line record = env.cluster[cluster].line_record(line);
-        request        = new_request(cluster, OP_CLEAN_SHARED, line, 8'h0, 0, 0);
-        record.pending = request;
-        record.last    = request;
-      end else begin
-        request = env.cluster[cluster].make_request(OP_READ_SHARED, line);
-      end
-      env.cluster[cluster].submit(request);
-      requests.push_back(request);
-      env.wait_edges(rng.range(0, 6));
-    end
-    foreach (requests[index]) env.wait_acked(requests[index], 10000);
-
-    foreach (requests[index]) begin
-      longint took = requests[index].done_edge - requests[index].issue_edge;
-      if (took > worst) begin
-        worst         = took;
-        worst_request = requests[index].describe();
-      end
-    end
-
-    // Return every copy so the next round starts from two holders
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      cache_state_e state = env.cluster[cluster].state_of(line);
-      if (state != STATE_I)
-        env.transact(env.cluster[cluster].make_request(
-                     is_dirty_state(state) ? OP_WRITE_BACK : OP_EVICT, line));
-    end
-  endtask
-
-  task automatic test_hammer_held_io(sal_tb_env env);
-    longint worst = 0;
-    string  worst_request;
-
-    // Memory ends its R burst and B within 32 cycles, clusters answer within 32
-    env.memory.fast              = 1'b1;
-    env.memory.fast_latency_min  = 28;
-    env.memory.fast_latency_max  = 28;
-    env.memory.write_latency_min = 28;
-    env.memory.write_latency_max = 28;
-    env.set_snoop_delay(24, 24);
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      env.cluster[cluster].ack_delay_min  = 4;
-      env.cluster[cluster].ack_delay_max  = 4;
-      env.cluster[cluster].keep_snoop_log = 1'b0;
-    end
-    start(env);
-    for (int round = 0; round < 16; round++)
-      held_io_round(env, round, 34'h1_2000 + 34'(round * 5), worst, worst_request);
-
-    $display("HAMMER held_io_max_completion=%0d target=%0d (make test)", worst, HAMMER_LIMIT);
-    tb_note($sformatf("slowest request: %s", worst_request));
-    if (worst > longint'(HAMMER_LIMIT))
-      tb_fail($sformatf("a request took %0d cycles, above %0d", worst, HAMMER_LIMIT));
-    env.finish();
-  endtask
-
   // ==========================================================================
   // Several errors of one source in one cycle
   // ==========================================================================
@@ -1247,7 +1165,6 @@ package sal_error_test_pkg;
       "error_log":                 test_error_log(env);
       "dvm_random":                test_dvm_random(env);
       "bandwidth_with_writebacks": test_bandwidth_with_writebacks(env);
-      "hammer_held_io":            test_hammer_held_io(env);
       "error_count_every_event":   test_error_count_every_event(env);
       default:                     found = 1'b0;
     endcase

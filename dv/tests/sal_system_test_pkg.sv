@@ -10,7 +10,6 @@ package sal_system_test_pkg;
   import sal_test_pkg::expect_state;
   import sal_test_pkg::make_unique;
   import sal_test_pkg::mixed_weights;
-  import sal_test_pkg::test_hammer;
   import sal_review_test_pkg::new_request;
   import sal_review_test_pkg::io_port;
   import sal_review_test_pkg::set_enables;
@@ -139,7 +138,6 @@ package sal_system_test_pkg;
       "drain_reenable_stale":  test_drain_reenable_stale(env);
       "mode_switch_traffic":   test_mode_switch_traffic(env);
       "reset_clear_access":    test_reset_clear_access(env);
-      "hammer_broadcast":      test_hammer(env, 1'b1);
       default:                 found = 1'b0;
     endcase
   endtask

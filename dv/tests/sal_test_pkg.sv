@@ -101,7 +101,6 @@ package sal_test_pkg;
       "reset_first_access":       test_reset_first_access(env);
       "reset_mid_traffic":        test_reset_mid_traffic(env);
       "coherent_mixed_random":    test_coherent_mixed_random(env);
-      "hammer":                   test_hammer(env);
       "bandwidth":                test_bandwidth(env);
       default:                    tb_fail($sformatf("unknown test %s", name));
     endcase
@@ -549,65 +548,6 @@ package sal_test_pkg;
     start(env);
     env.set_traffic(1'b1);
     while (env.completed() < 4000) env.wait_edges(100);
-    env.finish();
-  endtask
-
-  // ==========================================================================
-  // Hammer: seven ports on eight lines, completion time against 2,000 cycles
-  // ==========================================================================
-
-  task automatic test_hammer(sal_tb_env env, bit broadcast = 1'b0);
-    line_t lines[$];
-    line_t no_snoop_lines[$];
-    longint worst = 0;
-    string worst_request;
-
-    for (int index = 0; index < 8; index++) lines.push_back(34'h0_9000 + 34'(index));
-    for (int index = 0; index < 2; index++) no_snoop_lines.push_back(34'h0_9800 + 34'(index));
-    mixed_weights(env);
-
-    // Memory ends its R burst and B within 32 cycles, clusters answer within 32
-    env.memory.fast              = 1'b1;
-    env.memory.fast_latency_min  = 4;
-    env.memory.fast_latency_max  = 28;
-    env.memory.write_latency_max = 28;
-    env.set_snoop_delay(1, 24);
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      env.cluster[cluster].line_set       = lines;
-      env.cluster[cluster].issue_percent  = 50;
-      env.cluster[cluster].store_percent  = 20;
-      env.cluster[cluster].ack_delay_max  = 4;
-      env.cluster[cluster].keep_snoop_log = 1'b0;
-    end
-    for (int index = 0; index < NUM_IO_PORTS; index++) begin
-      env.io[index].line_set        = lines;
-      env.io[index].no_snoop_set    = no_snoop_lines;
-      env.io[index].issue_percent   = 50;
-      env.io[index].max_outstanding = 8;
-      env.io[index].id_count        = 16;
-      env.io[index].distinct_ids    = 1'b1;
-    end
-    start(env);
-    if (broadcast) env.apb.write(REG_MODE, 32'h1);
-    env.set_traffic(1'b1);
-    while (env.completed() < 6000) env.wait_edges(100);
-    env.set_traffic(1'b0);
-    env.wait_idle();
-
-    for (int index = 0; index < NUM_PORTS; index++)
-      if (env.port[index].max_completion > worst) begin
-        worst         = env.port[index].max_completion;
-        worst_request = env.port[index].max_completion_request;
-      end
-    tb_note($sformatf("slowest request: %s", worst_request));
-
-    // The broadcast figure is reported beside the filter-mode target
-    if (broadcast) begin
-      $display("HAMMER broadcast_max_completion=%0d (make test)", worst);
-    end else begin
-      $display("HAMMER max_completion=%0d target=2000 (make test)", worst);
-      if (worst > 2000) tb_fail($sformatf("a request took %0d cycles, above 2000", worst));
-    end
     env.finish();
   endtask
 
