@@ -69,12 +69,12 @@ in the three configurations built from the same design.
      - Filter sets, split over two banks by set index bit 0
      - 2,048
      - 256
-     - chosen per proof
+     - 4
    * - ``SF_WAYS``
-     - Filter ways
+     - Filter ways, a power of two (1 makes the filter direct-mapped)
      - 16
      - 16
-     - chosen per proof
+     - 2, or 1 where a proof forces filter victims
    * - ``SNOOPS_IN_FLIGHT``
      - Snoops outstanding per cluster
      - 8
@@ -84,12 +84,12 @@ in the three configurations built from the same design.
      - AXI read IDs per memory port
      - 32
      - 32
-     - 32
+     - 2
    * - ``MEM_WRITE_IDS``
      - AXI write IDs per memory port
      - 16
      - 16
-     - 16
+     - 2
    * - ``WRITEBACK_LIMIT``
      - Writeback trackers while an older request waits (rule R4)
      - 6

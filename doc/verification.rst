@@ -46,9 +46,8 @@ specification leaves a value free at proof size, the value below is used.
      - Two sets per bank, so the filter clear takes 2 cycles
    * - ``SF_WAYS``
      - 2, or 1
-     - One way in the tasks that must force filter victims. The simulation
-       check of the filter bank rejects one way, and the proofs read the
-       design with ``SYNTHESIS`` defined, which leaves that check out.
+     - One way in the tasks that must force filter victims. The same
+       direct-mapped filter is linted and runs the test victim_one_way.
    * - ``SNOOPS_IN_FLIGHT``
      - 2
      -

@@ -510,7 +510,7 @@ module sal_snoop_filter_bank
   initial begin
     assert (SF_SETS >= 4 && (1 << SET_BITS) == SF_SETS)
     else $fatal(1, "sal_snoop_filter_bank: SF_SETS must be a power of two, at least 4");
-    assert (SF_WAYS >= 2 && (1 << WAY_BITS) == SF_WAYS)
+    assert (SF_WAYS >= 1 && (1 << $clog2(SF_WAYS)) == SF_WAYS)
     else $fatal(1, "sal_snoop_filter_bank: SF_WAYS must be a power of two");
     assert (NUM_CLUSTERS <= MAX_CLUSTERS && NUM_TRACKERS <= MAX_TRACKERS)
     else $fatal(1, "sal_snoop_filter_bank: too many clusters or trackers");

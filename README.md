@@ -204,7 +204,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 26-cycle bound to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
-| One-way filter in the proofs | The victim tasks use `SF_WAYS` 1, which the simulation check of the filter bank rejects. The proofs read the design with `SYNTHESIS` defined, which leaves the check out. |
 | Second Sync boundary not exact | sal_mbd decides on a second DVM Sync of a cluster when the Sync reaches it, at least 3 cycles after its AR handshake. A Sync sent up to 2 cycles before the CR of the first Sync's DVM Complete snoop, or 1 cycle before the first Sync's R handshake, is accepted where section 4.8 of the interface specification refuses it. |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
 | Coverage points not reached | Three of 1,316 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, and a snoop job with no target left. `doc/verification.rst` names the feature of each. |
