@@ -27,7 +27,8 @@ FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: lint elab test coverage formal mutants model synth pnr clean run-tests run-coverage-tests
+.PHONY: lint elab test coverage formal mutants model synth pnr clean run-tests \
+        $(addprefix lint-,$(LINT_STEPS))
 
 # ============================================================================
 # Lint
@@ -36,15 +37,37 @@ require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2
 VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --top-module $(TOP) $(WAIVERS) -f $(RTL_LIST)
 SLANG_LINT     := slang --quiet -Werror --top $(TOP) -f $(RTL_LIST)
 
-# The testbench is linted with Verilator's default warnings, which leave out
-# the style group (unused, undriven and naming) that -Wall adds.
+# Each shipped build is linted, and the one-way filter of the victim proofs
+# with it. The steps run side by side, JOBS at a time.
+LINT_STEPS := verilator-full verilator-one-way testbench verilator-layout slang-full slang-layout \
+              slang-one-way
+
 lint:
 	@$(call require,verilator)
 	@$(call require,slang)
+	@$(MAKE) --no-print-directory -j$(JOBS) -O $(addprefix lint-,$(LINT_STEPS))
+
+lint-verilator-full:
 	$(VERILATOR_LINT)
+
+lint-verilator-layout:
 	$(VERILATOR_LINT) $(addprefix -G,$(LAYOUT_PARAMS))
+
+lint-verilator-one-way:
+	$(VERILATOR_LINT) -GSF_WAYS=1
+
+lint-slang-full:
 	$(SLANG_LINT)
+
+lint-slang-layout:
 	$(SLANG_LINT) $(addprefix -G ,$(LAYOUT_PARAMS))
+
+lint-slang-one-way:
+	$(SLANG_LINT) -G SF_WAYS=1
+
+# The testbench is linted with Verilator's default warnings, which leave out
+# the style group (unused, undriven and naming) that -Wall adds.
+lint-testbench:
 	verilator --lint-only --quiet-stats --timing --top-module sal_tb $(WAIVERS) -f $(TB_LIST)
 
 # ============================================================================
@@ -73,47 +96,89 @@ elab:
 # Simulation
 # ============================================================================
 
-VERILATOR_SIM := verilator --binary --quiet-build --quiet-stats --timing --assert -j $(JOBS) \
-                 --x-initial unique --x-assign unique --top-module sal_tb \
-                 -Mdir $(SIM_DIR) -o Vsal_tb $(WAIVERS) -f $(TB_LIST)
+VERILATOR_TB := verilator --binary --quiet-build --quiet-stats --timing --assert -j $(JOBS) \
+                --x-initial unique --x-assign unique --top-module sal_tb -o Vsal_tb $(WAIVERS)
 
-# Testlist lines are "name seed [known-issue]" with # comments
-TESTLIST_AWK := '{ sub(/\#.*/, "") } NF >= 2'
+# Testlist lines are "name seed [known-issue] [PARAMETER=value ...]" with #
+# comments. The parameters of a line are passed to sal_tb, and the tests that
+# share them share one build, in the folder of the plain build with the
+# parameters appended (build/sim-SF_WAYS_1). The awk prefix below sets key to
+# the path of a test's result and log below the log folder.
+TESTLIST_AWK := '{ sub(/\#.*/, ""); known = 0; config = ""; \
+                   for (field = 3; field <= NF; field++) \
+                     if ($$field == "known-issue") known = 1; \
+                     else if ($$field ~ /^[A-Z_]+=[0-9]+$$/) config = config (config == "" ? "" : "-") $$field; \
+                   gsub(/=/, "_", config); key = (config == "" ? "" : config "/") $$1 "." $$2 } NF >= 2'
+
+# Builds every testbench that the test list needs, side by side.
+# Arguments: build folder, file list, extra Verilator options.
+define build_testbenches
+  @test -s $(TESTLIST) || { echo "error: $(TESTLIST) is missing or empty" >&2; exit 1; }
+  @configs=$$(awk $(TESTLIST_AWK)' { print config == "" ? "-" : config }' $(TESTLIST) | sort -u); \
+    test -n "$$configs" || { echo "error: $(TESTLIST) lists no test" >&2; exit 1; }; \
+    pids=(); \
+    for config in $$configs; do \
+      folder=$(1); params=""; \
+      if [ "$$config" != "-" ]; then \
+        folder=$(1)-$$config; params=$$(echo "$$config" | tr - '\n' | sed 's/^\([A-Z_]*\)_/-G\1=/'); \
+      fi; \
+      mkdir -p $$folder; \
+      echo "$(VERILATOR_TB) $(3) -Mdir $$folder" $$params "-f $(2)"; \
+      $(VERILATOR_TB) $(3) -Mdir $$folder $$params -f $(2) & pids+=($$!); \
+    done; \
+    rc=0; for pid in "$${pids[@]}"; do wait $$pid || rc=1; done; exit $$rc
+endef
+
+# Runs every test of the list, known issues included, JOBS at a time.
+# Arguments: build folder, log folder, coverage data folder or empty.
+define run_testlist
+  @rm -rf $(2)
+  @mkdir -p $(2)
+  @tests=$$(awk $(TESTLIST_AWK)' { print key }' $(TESTLIST)); \
+    $(MAKE) --no-print-directory -j$(JOBS) run-tests TESTS="$$tests" \
+      RUN_BUILD=$(1) RUN_LOGS=$(2) RUN_DATA=$(3)
+endef
+
+# A test passes when its last line of output is TEST PASSED and it exits with
+# 0. A test that does not pass fails the target unless it is a known issue.
+# The figures that the tests measure and check against their targets are
+# printed after the list. Argument: log folder.
+define check_results
+  { grep -rh --include='*.log' '(make test)' $(1) | sed 's/ (make test)$$//' || true; \
+    awk $(TESTLIST_AWK)' { \
+      result = "$(1)/" key ".result"; status = "MISSING"; \
+      if ((getline status < result) <= 0) status = "MISSING"; close(result); \
+      if (status == "PASS") passed++; \
+      else if (known) { skipped++; print "known issue: " key " (" status ")" } \
+      else { failed++; print "failed: " key " (" status "), log $(1)/" key ".log" } \
+    } END { \
+      summary = passed + 0 " passed, " failed + 0 " failed"; \
+      if (skipped) summary = summary ", " skipped " skipped"; \
+      print summary; exit failed > 0 }' $(TESTLIST); }
+endef
 
 test:
 	@$(call require,verilator)
-	@test -s $(TESTLIST) || { echo "error: $(TESTLIST) is missing or empty" >&2; exit 1; }
-	@mkdir -p $(SIM_DIR)
-	$(VERILATOR_SIM)
-	@rm -rf $(LOG_DIR)
-	@mkdir -p $(LOG_DIR)
-	@tests=$$(awk $(TESTLIST_AWK)' { print $$1 "." $$2 }' $(TESTLIST)); \
-	  test -n "$$tests" || { echo "error: $(TESTLIST) lists no test" >&2; exit 1; }; \
-	  $(MAKE) --no-print-directory -j$(JOBS) run-tests TESTS="$$tests"
-	@awk $(TESTLIST_AWK)' { \
-	    result = "$(LOG_DIR)/" $$1 "." $$2 ".result"; status = "MISSING"; \
-	    if ((getline status < result) <= 0) status = "MISSING"; close(result); \
-	    if (status == "PASS") passed++; \
-	    else if ($$3 == "known-issue") { skipped++; print "known issue: " $$1 " seed " $$2 " (" status ")" } \
-	    else { failed++; print "failed: " $$1 " seed " $$2 " (" status "), log $(LOG_DIR)/" $$1 "." $$2 ".log" } \
-	  } END { \
-	    summary = passed + 0 " passed, " failed + 0 " failed"; \
-	    if (skipped) summary = summary ", " skipped " skipped"; \
-	    print summary; exit failed > 0 }' $(TESTLIST)
+	$(call build_testbenches,$(SIM_DIR),$(TB_LIST))
+	$(call run_testlist,$(SIM_DIR),$(LOG_DIR))
+	@$(call check_results,$(LOG_DIR))
 
-run-tests: $(addprefix $(LOG_DIR)/,$(addsuffix .result,$(TESTS)))
+run-tests: $(addprefix $(RUN_LOGS)/,$(addsuffix .result,$(TESTS)))
 
 # Verilator's own status lines start with "- " and are not test output
-$(LOG_DIR)/%.result:
-	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(LOG_DIR)/$*.log; \
-	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(SIM_DIR)/Vsal_tb +TEST=$$name +SEED=$$seed \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet > $$log 2>&1 || rc=$$?; \
+$(RUN_LOGS)/%.result:
+	@name=$(basename $(notdir $*)); seed=$(patsubst .%,%,$(suffix $*)); log=$(RUN_LOGS)/$*.log; \
+	  config=$(patsubst %/,%,$(dir $*)); build=$(RUN_BUILD); \
+	  if [ "$$config" != "." ]; then build=$$build-$$config; mkdir -p $(RUN_LOGS)/$$config; fi; \
+	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $$build/Vsal_tb +TEST=$$name +SEED=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
+	    $(if $(RUN_DATA),+verilator+coverage+file+$(RUN_DATA)/$(subst /,.,$*).dat) > $$log 2>&1 || rc=$$?; \
 	  last=$$(grep -v '^- ' $$log | tail -n 1 || true); \
 	  if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then status=PASS; \
 	  elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=TIMEOUT; \
 	  else status=FAIL; fi; \
 	  echo $$status > $@; \
-	  printf '%-8s %s seed %s\n' $$status $$name $$seed
+	  printf '%-8s %s seed %s%s\n' $$status $$name $$seed "$$( [ "$$config" = . ] || echo " ($$config)")"
 
 # ============================================================================
 # Coverage
@@ -127,53 +192,30 @@ COV_LIST     := dv/coverage/sal_coverage.f
 COV_EXCLUDE  := dv/coverage/exclusions.tsv
 COV_TARGET   := 90
 
-VERILATOR_COV := verilator --binary --quiet-build --quiet-stats --timing --assert -j $(JOBS) \
-                 --x-initial unique --x-assign unique --top-module sal_tb \
-                 --coverage-line --coverage-user \
-                 -Mdir $(COV_SIM_DIR) -o Vsal_tb $(WAIVERS) -f $(COV_LIST)
-
-# Every test of the list runs, known issues included, and each run writes its
-# own database. A failing test that is not a known issue fails the target,
-# but its coverage is still merged so the figures can be read.
+# The coverage build runs and checks the test list exactly as make test does,
+# so CI runs the list once, here. Each run writes its own database. A failing
+# test still has its coverage merged so that the figures can be read.
 coverage:
 	@$(call require,verilator)
 	@$(call require,verilator_coverage)
 	@$(call require,python3)
-	@test -s $(TESTLIST) || { echo "error: $(TESTLIST) is missing or empty" >&2; exit 1; }
 	@test -f $(COV_EXCLUDE) || { echo "error: $(COV_EXCLUDE) is missing" >&2; exit 1; }
-	@mkdir -p $(COV_SIM_DIR)
-	$(VERILATOR_COV)
-	@rm -rf $(COV_LOG_DIR) $(COV_DATA_DIR)
-	@mkdir -p $(COV_LOG_DIR) $(COV_DATA_DIR)
-	@tests=$$(awk $(TESTLIST_AWK)' { print $$1 "." $$2 }' $(TESTLIST)); \
-	  test -n "$$tests" || { echo "error: $(TESTLIST) lists no test" >&2; exit 1; }; \
-	  $(MAKE) --no-print-directory -j$(JOBS) run-coverage-tests TESTS="$$tests"
+	$(call build_testbenches,$(COV_SIM_DIR),$(COV_LIST),--coverage-line --coverage-user)
+	@rm -rf $(COV_DATA_DIR)
+	@mkdir -p $(COV_DATA_DIR)
+	$(call run_testlist,$(COV_SIM_DIR),$(COV_LOG_DIR),$(COV_DATA_DIR))
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA_DIR)/*.dat
 	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
 	@rc=0; python3 dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUDE) \
-	  --target $(COV_TARGET) --holes $(COV_DIR)/holes.txt || rc=$$?; \
+	  --target $(COV_TARGET) --holes $(COV_DIR)/holes.txt || rc=1; \
 	  awk $(TESTLIST_AWK)' { \
-	    result = "$(COV_LOG_DIR)/" $$1 "." $$2 ".result"; status = "MISSING"; \
-	    if ((getline status < result) <= 0) status = "MISSING"; close(result); \
-	    if (status != "PASS" && $$3 != "known-issue") { failed++; print "failed: " $$1 " seed " $$2 " (" status ")" } \
-	    data = "$(COV_DATA_DIR)/" $$1 "." $$2 ".dat"; \
-	    if (status == "PASS" && system("test -s " data) != 0) { failed++; print "error: no database from " $$1 " seed " $$2 } \
+	    result = "$(COV_LOG_DIR)/" key ".result"; name = key; gsub(/\//, ".", name); \
+	    status = ""; getline status < result; close(result); \
+	    if (status == "PASS" && system("test -s $(COV_DATA_DIR)/" name ".dat") != 0) { \
+	      failed++; print "error: no database from " key } \
 	  } END { exit failed > 0 }' $(TESTLIST) || rc=1; \
+	  $(call check_results,$(COV_LOG_DIR)) || rc=1; \
 	  exit $$rc
-
-run-coverage-tests: $(addprefix $(COV_LOG_DIR)/,$(addsuffix .result,$(TESTS)))
-
-$(COV_LOG_DIR)/%.result:
-	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(COV_LOG_DIR)/$*.log; \
-	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(COV_SIM_DIR)/Vsal_tb +TEST=$$name +SEED=$$seed \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
-	    +verilator+coverage+file+$(COV_DATA_DIR)/$*.dat > $$log 2>&1 || rc=$$?; \
-	  last=$$(grep -v '^- ' $$log | tail -n 1 || true); \
-	  if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then status=PASS; \
-	  elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=TIMEOUT; \
-	  else status=FAIL; fi; \
-	  echo $$status > $@; \
-	  printf '%-8s %s seed %s\n' $$status $$name $$seed
 
 # ============================================================================
 # Formal

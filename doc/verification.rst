@@ -498,7 +498,12 @@ position and is hit when any instance of its module hits it.
 
 The target fails when the total line or branch figure is below 90%, when a
 cover point is missed, when an exclusion matches no point, when a test that is
-not marked known-issue fails, or when a passing run leaves no database.
+not marked known-issue fails, or when a passing run leaves no database. Each
+test passes or fails by the same rule as in ``make test``, and the figures the
+tests measure are printed after the list in both targets, so CI runs the list
+once, under ``make coverage``. A line of the test list may name testbench
+parameters after its seed (``SF_WAYS=1``), and the tests that share them share
+one build in each target.
 
 6.2 Exclusions
 --------------

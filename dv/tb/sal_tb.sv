@@ -2,15 +2,17 @@
 // sal_tb.sv : top-level testbench for sal_home_node
 // ============================================================================
 
-module sal_tb;
+module sal_tb
   import sal_pkg::*;
   import sal_tb_pkg::*;
+#(
+    parameter int SF_WAYS = 16
+);
 
   localparam int NUM_TRACKERS = 64;
   localparam int NUM_RESERVED = 8;
   localparam int NUM_VICTIM_RESERVED = 2;
   localparam int SF_SETS = 2048;
-  localparam int SF_WAYS = 16;
 
   // ==========================================================================
   // Clock and interfaces
@@ -286,6 +288,7 @@ module sal_tb;
       if (!found) sal_coverage_test_pkg::run_coverage_test(test_name, env, found);
       if (!found) sal_mutant_test_pkg::run_mutant_test(test_name, env, found);
       if (!found) sal_stress_test_pkg::run_stress_test(test_name, env, found);
+      if (!found) sal_one_way_test_pkg::run_one_way_test(test_name, env, SF_WAYS, found);
       if (!found) sal_test_pkg::run_test(test_name, env);
     end
   end

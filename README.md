@@ -49,17 +49,20 @@ The features below are built and exercised by the tests that `make test` runs.
 
 ## Use
 
-The test command is `make lint elab test mutants coverage` followed by
-`make formal JOBS=3`, which `.ci/run` calls after it installs what it needs.
+CI runs `make lint elab coverage mutants` and `make formal`, which `.ci/run`
+calls after it installs what it needs. `make coverage` runs and checks the
+whole test list as `make test` does, so the list runs once. With six cores or
+more the proofs run beside the simulations, three tasks at a time, and on
+fewer cores they run last.
 The RTL file list is `rtl/sal_home_node.f` and the testbench list is
 `dv/sal_tb.f`.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the design at full and layout size, and the testbench |
+| `make lint` | Verilator `-Wall` and slang on the design at full and layout size and with a one-way filter (`SF_WAYS` 1), and the testbench, side by side |
 | `make elab` | Yosys reads the design and fails on a latch, loop, initial value, undriven or multiply driven net, or on a path from a requester VALID to AR or AW READY |
-| `make test` | Builds the testbench with Verilator and runs every test in `dv/tests/testlist` |
-| `make coverage` | Builds the testbench with line, branch and cover-point coverage, runs every test of the list, merges the databases and fails below 90% of the RTL's lines or branches, on a missed cover point or on an exclusion of `dv/coverage/exclusions.tsv` that matches nothing |
+| `make test` | Builds the testbench with Verilator, and once more for each set of testbench parameters that a line of `dv/tests/testlist` names, and runs every test of the list |
+| `make coverage` | Builds the testbench with line, branch and cover-point coverage, runs and checks every test of the list as `make test` does, merges the databases and fails below 90% of the RTL's lines or branches, on a missed cover point or on an exclusion of `dv/coverage/exclusions.tsv` that matches nothing |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of `rtl/`, builds the testbench and runs the row's test, or proves the row equivalent from reset with SymbiYosys, and fails unless every row is killed, proved equivalent, waived or a listed known issue |
 | `make formal` | Runs every task of `formal/sal_home_node.sby`, each in its own sby call with its own timeout, and fails on a task that fails, times out or is undecided |
 | `make model` | Runs the two Murphi models in `model/` (outside CI) |
