@@ -126,6 +126,20 @@ package sal_error_test_pkg;
     log.irq_status = status[0];
   endtask
 
+  function automatic void note_error_log(string what, error_log_t log);
+    tb_note($sformatf(
+            "%s: valid %0d kind %0d port %0d opcode 0x%0h addr 0x%010h count %0d overflow %0d",
+            what,
+            log.valid,
+            log.kind,
+            log.port,
+            log.opcode,
+            log.addr,
+            log.count,
+            log.overflow
+            ));
+  endfunction
+
   task automatic clear_error_log(sal_tb_env env);
     env.apb.write(REG_ERROR_INFO, 32'h1);
     env.apb.write(REG_IRQ_STATUS, 32'h1);
@@ -150,16 +164,7 @@ package sal_error_test_pkg;
 
     wait_error_logged(env, count, what);
     read_error_log(env, log);
-    tb_note($sformatf(
-            "%s: kind %0d port %0d opcode 0x%0h addr 0x%010h count %0d overflow %0d",
-            what,
-            log.kind,
-            log.port,
-            log.opcode,
-            log.addr,
-            log.count,
-            log.overflow
-            ));
+    note_error_log(what, log);
     if (!log.valid) wrong = {wrong, " valid"};
     if (log.kind != kind) wrong = {wrong, $sformatf(" kind %0d (expected %0d)", log.kind, kind)};
     if (port >= 0 && log.port != port)

@@ -9,6 +9,7 @@ package sal_review3_test_pkg;
   import sal_test_pkg::make_unique;
   import sal_error_test_pkg::error_log_t;
   import sal_error_test_pkg::read_error_log;
+  import sal_error_test_pkg::note_error_log;
   import sal_error_test_pkg::clear_error_log;
   import sal_review_test_pkg::new_request;
   import sal_review_test_pkg::wait_issued;
@@ -58,15 +59,7 @@ package sal_review3_test_pkg;
 
     env.wait_edges(LOG_SETTLE);
     read_error_log(env, log);
-    tb_note($sformatf(
-            "%s: valid %0d overflow %0d kind %0d port %0d count %0d",
-            what,
-            log.valid,
-            log.overflow,
-            log.kind,
-            log.port,
-            log.count
-            ));
+    note_error_log(what, log);
     if (!log.valid || log.kind != kind)
       tb_fail($sformatf(
               "%s: log valid %0d kind %0d, expected 1 and %0d", what, log.valid, log.kind, kind));

@@ -25,24 +25,6 @@ package sal_stress_test_pkg;
   // Traffic setup
   // ==========================================================================
 
-  // Every cluster and I/O opcode on a small line set, with I/O barriers
-  function automatic void mixed_traffic(sal_tb_env env, line_t lines[$], line_t no_snoop_lines[$]);
-    mixed_weights(env);
-    for (int index = 0; index < NUM_IO_PORTS; index++) begin
-      env.io[index].op_weight[OP_BARRIER_MEMORY] = 1;
-      env.io[index].op_weight[OP_BARRIER_SYNC]   = 1;
-      env.io[index].line_set                     = lines;
-      env.io[index].no_snoop_set                 = no_snoop_lines;
-      env.io[index].issue_percent                = 15;
-    end
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      env.cluster[cluster].line_set       = lines;
-      env.cluster[cluster].issue_percent  = 30;
-      env.cluster[cluster].store_percent  = 20;
-      env.cluster[cluster].keep_snoop_log = 1'b0;
-    end
-  endfunction
-
   // Stalls on every channel, W beats held back, B out of order and slow
   // acknowledges, none of which the other random tests combine
   function automatic void hard_stalls(sal_tb_env env);
@@ -70,10 +52,7 @@ package sal_stress_test_pkg;
     hard_stalls(env);
     env.set_backpressure(70);
     env.set_snoop_delay(1, 16);
-    start(env);
-    env.set_traffic(1'b1);
-    while (env.completed() < 3000) env.wait_edges(100);
-    env.finish();
+    run_traffic(env, 3000);
   endtask
 
   // ==========================================================================
@@ -92,10 +71,7 @@ package sal_stress_test_pkg;
     mixed_traffic(env, lines, no_snoop_lines);
     env.set_backpressure(80);
     env.set_snoop_delay(1, 12);
-    start(env);
-    env.set_traffic(1'b1);
-    while (env.completed() < 4000) env.wait_edges(100);
-    env.finish();
+    run_traffic(env, 4000);
   endtask
 
   // ==========================================================================

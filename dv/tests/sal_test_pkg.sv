@@ -343,20 +343,8 @@ package sal_test_pkg;
     for (int index = 0; index < 24; index++) lines.push_back(34'h0_b000 + 34'(index) * 34'd2048);
     env.set_backpressure(80);
     env.set_snoop_delay(1, 12);
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      env.cluster[cluster].line_set       = lines;
-      env.cluster[cluster].issue_percent  = 30;
-      env.cluster[cluster].store_percent  = 20;
-      env.cluster[cluster].keep_snoop_log = 1'b0;
-    end
-    for (int index = 0; index < NUM_IO_PORTS; index++) begin
-      env.io[index].line_set      = lines;
-      env.io[index].issue_percent = 10;
-    end
-    start(env);
-    env.set_traffic(1'b1);
-    while (env.completed() < 3000) env.wait_edges(100);
-    env.finish();
+    random_lines(env, lines, 10);
+    run_traffic(env, 3000);
   endtask
 
   // ==========================================================================
@@ -521,35 +509,52 @@ package sal_test_pkg;
     end
   endfunction
 
+  // Every port issues random traffic on one line set
+  function automatic void random_lines(sal_tb_env env, line_t lines[$], int io_percent);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      env.cluster[cluster].line_set       = lines;
+      env.cluster[cluster].issue_percent  = 30;
+      env.cluster[cluster].store_percent  = 20;
+      env.cluster[cluster].keep_snoop_log = 1'b0;
+    end
+    for (int index = 0; index < NUM_IO_PORTS; index++) begin
+      env.io[index].line_set      = lines;
+      env.io[index].issue_percent = io_percent;
+    end
+  endfunction
+
+  // Every cluster and I/O opcode on a small line set, with I/O barriers
+  function automatic void mixed_traffic(sal_tb_env env, line_t lines[$], line_t no_snoop_lines[$]);
+    mixed_weights(env);
+    random_lines(env, lines, 15);
+    for (int index = 0; index < NUM_IO_PORTS; index++) begin
+      env.io[index].op_weight[OP_BARRIER_MEMORY] = 1;
+      env.io[index].op_weight[OP_BARRIER_SYNC]   = 1;
+      env.io[index].no_snoop_set                 = no_snoop_lines;
+    end
+  endfunction
+
+  task automatic run_traffic(sal_tb_env env, int unsigned completions);
+    start(env);
+    env.set_traffic(1'b1);
+    while (env.completed() < completions) env.wait_edges(100);
+    env.finish();
+  endtask
+
   task automatic test_coherent_mixed_random(sal_tb_env env);
     line_t lines[$];
     line_t no_snoop_lines[$];
 
     for (int index = 0; index < 16; index++) lines.push_back(34'h0_8000 + 34'(index));
     for (int index = 0; index < 4; index++) no_snoop_lines.push_back(34'h0_8800 + 34'(index));
-    mixed_weights(env);
-    for (int index = 0; index < NUM_IO_PORTS; index++) begin
-      env.io[index].op_weight[OP_BARRIER_MEMORY] = 1;
-      env.io[index].op_weight[OP_BARRIER_SYNC]   = 1;
-      env.io[index].line_set                     = lines;
-      env.io[index].no_snoop_set                 = no_snoop_lines;
-      env.io[index].issue_percent                = 15;
-      env.io[index].w_early_percent              = 30;
-    end
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      env.cluster[cluster].line_set        = lines;
-      env.cluster[cluster].issue_percent   = 30;
-      env.cluster[cluster].store_percent   = 20;
-      env.cluster[cluster].keep_snoop_log  = 1'b0;
+    mixed_traffic(env, lines, no_snoop_lines);
+    for (int index = 0; index < NUM_IO_PORTS; index++) env.io[index].w_early_percent = 30;
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++)
       env.cluster[cluster].w_early_percent = 30;
-    end
     env.set_backpressure(70);
     env.set_snoop_delay(1, 16);
     env.memory.interleave = 1'b1;
-    start(env);
-    env.set_traffic(1'b1);
-    while (env.completed() < 4000) env.wait_edges(100);
-    env.finish();
+    run_traffic(env, 4000);
   endtask
 
   // ==========================================================================
