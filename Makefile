@@ -110,7 +110,9 @@ TESTLIST_AWK := '{ sub(/\#.*/, ""); known = 0; config = ""; \
                      else if ($$field ~ /^[A-Z_]+=[0-9]+$$/) config = config (config == "" ? "" : "-") $$field; \
                    gsub(/=/, "_", config); key = (config == "" ? "" : config "/") $$1 "." $$2 } NF >= 2'
 
-# Builds every testbench that the test list needs, side by side.
+# Builds every testbench that the test list needs, side by side. A build with
+# parameters serves only a few short tests, so its C++ is compiled without
+# optimization, which takes a fraction of the time.
 # Arguments: build folder, file list, extra Verilator options.
 define build_testbenches
   @test -s $(TESTLIST) || { echo "error: $(TESTLIST) is missing or empty" >&2; exit 1; }
@@ -121,6 +123,7 @@ define build_testbenches
       folder=$(1); params=""; \
       if [ "$$config" != "-" ]; then \
         folder=$(1)-$$config; params=$$(echo "$$config" | tr - '\n' | sed 's/^\([A-Z_]*\)_/-G\1=/'); \
+        params="$$params -CFLAGS -O0"; \
       fi; \
       mkdir -p $$folder; \
       echo "$(VERILATOR_TB) $(3) -Mdir $$folder" $$params "-f $(2)"; \
