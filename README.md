@@ -203,6 +203,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | No gate-level test of the whole block | The synthesized netlist of the top level has not been simulated. The testbench is built for Verilator and has not been run in Icarus, so only the routed netlists of sal_regs and sal_mbd are simulated from X through reset. |
 | Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. The second of an AR and an AW taken in one cycle counts as handshaken only when it leaves the hold register (rule R7), so its wait there is outside the bound too (design review DR25). |
 | held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
+| victim_one_way not yet run | The test of the one-way filter (`SF_WAYS` 1) is in the test list, marked known-issue, because its testbench build did not finish on the shared machine. Verilator accepts the test and the testbench at that size, so the mark stays until its first pass. |
 | DVM Complete behind a held request | A cluster whose AR waits at the ingress behind a request held by rule R6 cannot send the DVM Complete that another cluster's Sync waits for (design review DR21). dvm_complete_behind_held measured a 322-cycle wait before the handshake, within the bound, but no bound for a Sync is specified. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 26-cycle bound to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
@@ -210,4 +211,4 @@ Each line is a miss or a gap that is known and not yet closed.
 | Second Sync boundary not exact | sal_mbd decides on a second DVM Sync of a cluster when the Sync reaches it, at least 3 cycles after its AR handshake. A Sync sent up to 2 cycles before the CR of the first Sync's DVM Complete snoop, or 1 cycle before the first Sync's R handshake, is accepted where section 4.8 of the interface specification refuses it. |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
 | Coverage points not reached | Three of 1,316 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, and a snoop job with no target left. `doc/verification.rst` names the feature of each. |
-| CI run time | CI runs the test list twice (`make test` and `make coverage`), builds a testbench for each of the 26 mutant rows that name a test, proves three rows equivalent from reset and runs the proofs. `.ci/run` took 42 minutes on eight cores shared with two layouts. On two cores it is expected to take well over twice as long. |
+| CI run time | CI now runs the test list once, under `make coverage`, lints side by side and, on six cores or more, runs the proofs beside the simulations at a higher priority. Neither limit (30 minutes on eight cores, 90 minutes on two) has been shown. Before the change, on eight cores at a load average of 15 to 35, `make lint` took 365 s (319 s of CPU), `make elab` 91 s (74 s) and `make test` 1,921 s (1,707 s), most of it the testbench build. One Verilator run of the whole testbench takes 190 to 250 s of CPU, and every one of the 26 mutant rows still makes its own, about 100 minutes of CPU in all, so on two cores the mutants alone would take about 50 minutes. A run of the new script on two cores, started at a load average above 40 with the memory full, was stopped from outside during `make lint`, and the run on eight cores was not made. The proofs, run alone at that load, reached their time-outs. |
