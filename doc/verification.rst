@@ -46,9 +46,8 @@ specification leaves a value free at proof size, the value below is used.
      - Two sets per bank, so the filter clear takes 2 cycles
    * - ``SF_WAYS``
      - 2, or 1
-     - One way in the tasks that must force filter victims. The simulation
-       check of the filter bank rejects one way, and the proofs read the
-       design with ``SYNTHESIS`` defined, which leaves that check out.
+     - One way in the tasks that must force filter victims. The same
+       direct-mapped filter is linted and runs the test victim_one_way.
    * - ``SNOOPS_IN_FLIGHT``
      - 2
      -
@@ -502,7 +501,12 @@ position and is hit when any instance of its module hits it.
 
 The target fails when the total line or branch figure is below 90%, when a
 cover point is missed, when an exclusion matches no point, when a test that is
-not marked known-issue fails, or when a passing run leaves no database.
+not marked known-issue fails, or when a passing run leaves no database. Each
+test passes or fails by the same rule as in ``make test``, and the figures the
+tests measure are printed after the list in both targets, so CI runs the list
+once, under ``make coverage``. A line of the test list may name testbench
+parameters after its seed (``SF_WAYS=1``), and the tests that share them share
+one build in each target.
 
 6.2 Exclusions
 --------------

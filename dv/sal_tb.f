@@ -18,5 +18,6 @@ dv/tests/sal_mutant_test_pkg.sv
 dv/tests/sal_review3_test_pkg.sv
 dv/tests/sal_stress_test_pkg.sv
 dv/tests/sal_progress_test_pkg.sv
+dv/tests/sal_one_way_test_pkg.sv
 dv/tb/sal_tb.sv
 dv/tb/sal_tb_exit.cpp
