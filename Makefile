@@ -27,7 +27,7 @@ FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: lint elab test coverage formal mutants model synth pnr clean run-tests run-coverage-tests
+.PHONY: lint elab test coverage formal mutants model synth pnr gate clean run-tests run-coverage-tests
 
 # ============================================================================
 # Lint
@@ -230,6 +230,55 @@ synth:
 	  WORK_HOME=$(SYN_DIR) SAL_ROOT=$(CURDIR) SAL_RTL_LIST=$(RTL_LIST) SIZE=$(SIZE) \
 	  NUM_CORES=$(NUM_CORES) synth synth-report
 	syn/report.sh $(SYN_DIR) $(TOP)
+
+# ============================================================================
+# Gate-level test of the block
+# ============================================================================
+
+# The layout-size netlist of make synth SIZE=layout runs one top-level test in
+# Verilator and the reset check in Icarus, with the platform's cell models and
+# the macro models of dv/gate. For the test its top module is renamed and
+# wrapped in dv/gate/sal_home_node.sv, which takes the testbench's parameters,
+# and SAL_GATE drops the bound properties.
+GATE_DIR     := $(abspath $(BUILD))/gate
+GATE_NETLIST := $(abspath $(BUILD))/syn-layout/results/asap7/$(TOP)/base/1_2_yosys.v
+GATE_MACROS  := $(wildcard dv/gate/fake*.sv)
+GATE_TEST    := gate_mixed
+GATE_SEED    := 1
+
+gate:
+	@$(call require,verilator)
+	@$(call require,iverilog)
+	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "error: no netlist, run make synth SIZE=layout first" >&2; exit 1; }
+	@test -n "$(GATE_MACROS)" || { echo "error: no macro models in dv/gate" >&2; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	sed 's#^-f $(RTL_LIST)$$#rtl/sal_pkg.sv#' $(TB_LIST) > $(GATE_DIR)/sal_gate_tb.f
+	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
+	verilator --binary --quiet-build --quiet-stats --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
+	  --x-initial unique --x-assign unique --top-module sal_tb -DSAL_GATE \
+	  -Mdir $(GATE_DIR)/sim -o Vsal_tb $(WAIVERS) -f $(GATE_DIR)/sal_gate_tb.f dv/gate/$(TOP).sv \
+	  $(GATE_DIR)/$(TOP)_netlist.v $(GATE_MACROS) $(GATE_MODELS)/*RVT*.v $(GATE_MODELS)/empty.v \
+	  > $(GATE_DIR)/build.log 2>&1 || { echo "error: gate testbench build fails, log $(GATE_DIR)/build.log" >&2; exit 1; }
+	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s $(TOP)_gate_tb dv/gate/$(TOP)_gate_tb.sv \
+	  $(GATE_NETLIST) $(GATE_MACROS) $(GATE_MODELS)/*RVT*.v $(GATE_MODELS)/empty.v \
+	  > $(GATE_DIR)/reset.log 2>&1 || { echo "error: reset testbench build fails, log $(GATE_DIR)/reset.log" >&2; exit 1; }
+	@rc=0; \
+	  timeout -k 10 3600 $(GATE_DIR)/sim/Vsal_tb +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) \
+	    +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) +verilator+quiet \
+	    > $(GATE_DIR)/test.log 2>&1 || true; \
+	  if [ "$$(grep -v '^- ' $(GATE_DIR)/test.log | tail -n 1)" = "TEST PASSED" ]; then \
+	    echo "gate: $(GATE_TEST) seed $(GATE_SEED) passes"; \
+	  else \
+	    echo "error: $(GATE_TEST) fails on the netlist, log $(GATE_DIR)/test.log" >&2; rc=1; \
+	  fi; \
+	  vvp -n $(GATE_DIR)/reset.vvp >> $(GATE_DIR)/reset.log 2>&1 || true; \
+	  if [ "$$(tail -n 2 $(GATE_DIR)/reset.log | head -n 1)" = "TEST PASSED" ]; then \
+	    echo "gate: reset from X leaves every control output known and idle"; \
+	  else \
+	    echo "error: reset check fails on the netlist, log $(GATE_DIR)/reset.log" >&2; rc=1; \
+	  fi; \
+	  exit $$rc
 
 # ============================================================================
 # Layout

@@ -16,5 +16,6 @@ dv/tests/sal_coverage_test_pkg.sv
 dv/tests/sal_mutant_test_pkg.sv
 dv/tests/sal_review3_test_pkg.sv
 dv/tests/sal_stress_test_pkg.sv
+dv/tests/sal_gate_test_pkg.sv
 dv/tb/sal_tb.sv
 dv/tb/sal_tb_exit.cpp

@@ -286,6 +286,7 @@ module sal_tb;
       if (!found) sal_coverage_test_pkg::run_coverage_test(test_name, env, found);
       if (!found) sal_mutant_test_pkg::run_mutant_test(test_name, env, found);
       if (!found) sal_stress_test_pkg::run_stress_test(test_name, env, found);
+      if (!found) sal_gate_test_pkg::run_gate_test(test_name, env, found);
       if (!found) sal_test_pkg::run_test(test_name, env);
     end
   end

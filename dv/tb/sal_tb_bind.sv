@@ -7,6 +7,9 @@
 // turn them on with +SAL_COMPLETION_BOUND=n and +SAL_PROGRESS_BOUND=n. The
 // requester rules on CR, CD, RACK and WACK are left out too, because the error
 // tests send stray ones on purpose to reach their rows of the error table.
+
+// A synthesized netlist (SAL_GATE) has no parameters or internals to bind to
+`ifndef SAL_GATE
 bind sal_home_node sal_props #(
     .NUM_CLUSTERS    (NUM_CLUSTERS),
     .NUM_IO_PORTS    (NUM_IO_PORTS),
@@ -93,3 +96,4 @@ bind sal_home_node sal_props #(
     .o_apb_pslverr     (o_apb_pslverr),
     .o_interrupt       (o_interrupt)
 );
+`endif
