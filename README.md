@@ -65,6 +65,7 @@ The RTL file list is `rtl/sal_home_node.f` and the testbench list is
 | `make model` | Runs the two Murphi models in `model/` (outside CI) |
 | `make synth SIZE=full` or `SIZE=layout` | OpenROAD flow synthesis on ASAP7 at 425 MHz |
 | `make pnr` or `UNIT=<module>` | Layout of each unit at layout size with the OpenROAD flow, checked for routing, DRC and slack at both corners, and the gate-level simulation of the units that have one (outside CI) |
+| `make gate` | Simulates the layout-size netlist of `make synth SIZE=layout` with the platform's cell models: the test gate_mixed in Verilator and the reset check from X in Icarus (outside CI) |
 
 The mutant table holds deliberate test bugs, one line each, drawn by
 `dv/mutants/draw.sh` with a fixed random source. A unit gets its share of the
@@ -161,10 +162,38 @@ The whole block has about 159,000 cells at layout size, far above the 40,000
 cells at which a layout is split, so `make pnr` lays the design out unit by
 unit. Every unit is built with the stock OpenROAD flow on ASAP7 from
 `syn/config.mk` and `syn/constraint.sdc`, with the parameters that the top
-level passes it at layout size and the same SRAM macros. Its ports carry the
-port delays of the SDC, 470 ps maximum on inputs and outputs and 120 ps and
-20 ps minimum. Only the first memory port is laid out, because the second
-differs from it in `PORT_INDEX` alone. A unit passes when every net is routed,
+level passes it at layout size and the same SRAM macros. Only the first
+memory port is laid out, because the second differs from it in `PORT_INDEX`
+alone.
+
+Units laid out alone must compose into a block that meets timing, so every
+port delay comes from one boundary budget. On each connection the driving
+unit keeps a share of the 2,353 ps period from the clock edge to its output
+port, and the receiving unit keeps the rest, less a reserve, from its input
+port to a flop. The output max delay of the driver plus the input max delay
+of the receiver is then the period plus the reserve. The block's own ports
+are treated as unit ports with the same budget, so a requester, memory or
+APB master outside the block is given the driver's or receiver's share of the
+default split. The table below gives the budget.
+
+| Item | Value |
+|---|---|
+| Reserve for the wire between units | 150 ps |
+| Reserve for the skew between the clock trees of two units | 50 ps |
+| Reserve for clock uncertainty | 50 ps |
+| Driver's share, clock edge to output port | 1,050 ps |
+| Receiver's share, input port to flop | 1,053 ps |
+| Output max delay, every unit and block output | 1,303 ps |
+| Input max delay, every unit and block input | 1,300 ps |
+| Shortest clock to output that every output must hold (output min delay -60 ps) | 60 ps |
+| Input min delay, every unit and block input | 10 ps |
+
+A receiver's input min delay is the driver's guaranteed 60 ps less the skew
+reserve, so the receiver is hold-fixed for the earliest arrival. The SDC has
+a table for connections whose driver keeps another share, and it sets both
+ends of such a connection from one row. The table is empty at present. A
+path from an input port straight to an output port of one unit gets no time
+under this split and must be registered in the RTL. A unit passes when every net is routed,
 detailed routing leaves no DRC violation and the worst setup and hold slack is
 not negative at the WC and at the BC corner. `make pnr UNIT=<module>` runs one
 unit, and `make pnr` runs them all in turn.
@@ -180,8 +209,9 @@ The table below gives the result of each unit after the final report. Cells
 count every placed instance but fill and tap cells, area is their total in
 µm² and utilization is that area over the core area. Slack is in ps. Run
 time is the sum of the flow's stages on two or three cores of a shared
-machine. sal_mem_port and sal_snoop_filter were laid out before the barrier,
-error count and ingress changes, none of which touched their RTL.
+machine. These four rows were measured with the former port delays of 470 ps
+on every input and output, which gave each side of a connection 1,883 ps and
+so did not compose. They are not yet repeated under the boundary budget.
 
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -190,14 +220,29 @@ error count and ingress changes, none of which touched their RTL.
 | sal_mem_port | 11,485 | 1,591 | 42.7% | +784.7 | +22.6 | +1,342.0 | +48.4 | 0 | 54 min | `make pnr UNIT=sal_mem_port` |
 | sal_snoop_filter | 16,710 | 13,137 | 40.8% | +419.2 | +101.8 | +1,063.7 | +9.0 | 0 | 62 min | `make pnr UNIT=sal_snoop_filter` |
 
+### Gate-level test of the block
+
+`make gate` reads the netlist of `make synth SIZE=layout` with the platform's
+cell models and the simulation models of the RAM macros in `dv/gate`. The
+test gate_mixed runs on it in Verilator with the reference model. It sends
+traffic from every port to two filter sets of 20 lines each, one in each bank
+and so on each memory port, and reads and writes a register, and it fails
+unless both memory ports are read, a snoop forwards dirty data and a filter
+victim is snooped. The Icarus check holds every input idle, releases reset
+after 8 cycles from X and fails on any unknown VALID, READY, PREADY, PSLVERR
+or interrupt, or on an asserted VALID, PSLVERR or interrupt, in the 400
+cycles that follow. The macro models write where a mask bit is set, which is
+the polarity the RAM wrapper assumes, so the run cannot confirm that
+polarity.
+
 ## Known issues
 
 Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | sal_regs, sal_mbd, sal_mem_port and sal_snoop_filter pass `make pnr` on the present design. The layouts of sal_snoop_engine and sal_ingress had not finished and those of sal_tracker_table and sal_data_buffer had not started, so the block has not yet passed. |
-| No gate-level test of the whole block | The synthesized netlist of the top level has not been simulated. The testbench is built for Verilator and has not been run in Icarus, so only the routed netlists of sal_regs and sal_mbd are simulated from X through reset. |
+| Layout incomplete | No unit has yet passed `make pnr` under the boundary budget. The layouts of sal_regs, sal_mbd, sal_mem_port and sal_snoop_filter in the table were made under the former port delays, which did not compose. |
+| No gate-level result for the whole block | `make gate` simulates the layout-size netlist, but neither its Verilator test nor its Icarus reset check has yet run to completion, so the block netlist has no result. |
 | Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. The second of an AR and an AW taken in one cycle counts as handshaken only when it leaves the hold register (rule R7), so its wait there is outside the bound too (design review DR25). |
 | held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
 | DVM Complete behind a held request | A cluster whose AR waits at the ingress behind a request held by rule R6 cannot send the DVM Complete that another cluster's Sync waits for (design review DR21). dvm_complete_behind_held measured a 322-cycle wait before the handshake, within the bound, but no bound for a Sync is specified. |
