@@ -8,6 +8,9 @@
 // requester rules on CR, CD, RACK and WACK are left out too, because the error
 // tests send stray ones on purpose to reach their rows of the error table.
 // The monitor's ports carry the names of the block's own ports.
+
+// A synthesized netlist (SAL_GATE) has no parameters or internals to bind to
+`ifndef SAL_GATE
 bind sal_home_node sal_props #(
     .NUM_CLUSTERS    (NUM_CLUSTERS),
     .NUM_IO_PORTS    (NUM_IO_PORTS),
@@ -26,3 +29,4 @@ bind sal_home_node sal_props #(
     .STAMP_WIDTH     (32),
     .CHECK_RULES     (1'b0)
 ) u_props (.*);
+`endif
