@@ -623,3 +623,135 @@ order of one port's requests to one line, the absence of a wait cycle through
 rules R3 and R4 or through placed victims, at most six predecessors for a
 request that is not held, ``t_A`` with woken held requests, the recomputed
 terms ``t_L``, ``t_S`` and ``t_M``, and the tracker reserves.
+
+7 Review of the progress rules as built
+=======================================
+
+The ordering and progress sections of the specification, as rewritten for the
+bound from the first VALID, were reviewed by a reviewer who had only the
+requirements and the specification. Every value of Tables 27 and 28 was
+recomputed from its formula and agrees. The faults below are waits that the
+derivation leaves out and rules that conflict. None of them was fixed in the
+RTL when this table was written, so each stands in the known issues of the
+README. Table 7 lists them.
+
+.. list-table:: Table 7. Faults found in the review of the progress rules as built
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR36
+     - The hammer conditions let an I/O port keep eight requests on one
+       line. The eighth waits through rule R6 for the seven ahead of it, so
+       its bound is ``T(7)`` = 14,628 cycles, and Table 28 gave only
+       ``T(1)`` and ``T(2)``.
+     - High
+     - Kept, as for DR31. Table 28 gives ``T(m)`` up to ``m = 7``.
+     - hot_line_io_storm and hammer_held_io report the held requests
+       against their own bound.
+   * - DR37
+     - A response whose snoops are collated may start before all of its
+       beats are in the line buffer. IO0 sends eight ReadNoSnoop requests,
+       memory returns beat 0 at once and beat 3 after 32 cycles, and a
+       ready response of IO0 waits behind up to seven such starts, about
+       224 cycles where ``4 x O`` counts 32. ``S`` reaches about 451 and
+       ``T(0)`` about 3,200 cycles.
+     - High
+     - None yet. A response could start before its last beat is in only
+       while no other response of its port is ready, as for collation,
+       with ``t_C = max(t_S, L_M)``.
+     - None yet. The memory model of the hammer test returns each burst
+       without gaps.
+   * - DR38
+     - The line buffer banks serve 13 writers and 9 readers in turn, so an
+       R beat can wait 8 cycles and a W beat 12. Section 6.2 leaves this
+       wait out of the bound. Counted in full it takes ``S`` to about 515
+       and ``T(0)`` to about 3,645 cycles.
+     - High
+     - None yet. A bound on the bank wait (for example a read slot kept for
+       requester R streams) would make it a term of ``S``.
+     - None yet.
+   * - DR39
+     - C0 owes three DVM Completes, for Syncs of C1, C2 and C3. The second
+       waits in the sal_mbd register of C0 until the R handshake of the
+       first, so the third cannot leave the address register, and it takes
+       about 360 cycles against ``T_DC``. A waiting DVM message of the
+       cluster adds ``t_DVM`` more.
+     - Medium
+     - None yet. ``T_DC`` and the Sync row of Table 28 must count the DVM
+       requests of the cluster ahead of a DVM Complete.
+     - None yet.
+   * - DR40
+     - The R beat of a Sync of C0 waits behind a started response while
+       the DVM Complete of C1 arrives and the ``SNP_DVM_COMPLETE`` reaches
+       C0, which answers its CR and sends a second Sync at once. Rule 9
+       counts the first Sync as ended at that CR, but section 4.8 ends it at
+       the later of the CR and the R handshake, so the second Sync gets
+       SLVERR.
+     - Medium
+     - None yet. Requester rule 9 and section 4.8 must end a Sync at the
+       same event.
+     - None yet.
+   * - DR41
+     - A DVM job does not hold back other DVM jobs. A Sync of C2 that waits
+       for room at C0 can be passed by a Sync of C0, so C1 sees the Sync of
+       C0, a message of C2 and then the Sync of C2. If a DVM Complete
+       completes the oldest Sync by age, the Sync of C2 can complete before
+       C1 has handled the message.
+     - Medium
+     - None yet. A DVM Complete must complete the Sync whose
+       ``SNP_DVM_SYNC`` reached that cluster first, in AC order.
+     - None yet.
+   * - DR42
+     - A ReadClean of C0 hits UniqueDirty in C1 while all four slots of the
+       memory port are held. C0 acknowledges and sends an Evict of the line,
+       which then has its own port's request ahead of it, because rule R1
+       keeps the line until the posted write is taken.
+     - Low
+     - None yet. The remaining time of the own port's request, at most
+       ``t_Q``, must enter the predecessor count.
+     - None yet.
+   * - DR43
+     - ``t_M`` counts one cycle for each other line in the memory port, but
+       a write ahead holds the W channel for four beats. Three writes ahead
+       give 48 to 52 cycles against 47.
+     - Low
+     - None yet. ``t_M`` must count four cycles for each write ahead.
+     - None yet.
+   * - DR44
+     - ``t_R`` counts the line responses of the port but not the other
+       sal_mbd beats of the port (Sync and DVM Complete), up to two cycles
+       more.
+     - Low
+     - None yet.
+     - None yet.
+   * - DR45
+     - Table 26 and section 6.4 say that a barrier or DVM request waits only
+       for requests of its own port, but the DVM slots of the snoop engine
+       (``t_J``), the barrier and DVM register of the ingress (``t_B``) and
+       the error register of sal_mbd are shared by every port.
+     - Low
+     - None yet. The text must say that these waits are shared and bounded
+       by ``t_B`` and ``t_J``.
+     - None yet.
+   * - DR46
+     - Section 6.4 says that no request waits at the ingress behind a held
+       one, but a barrier of an I/O port waits behind its own port's held
+       request (rule R7), and Table 28 gives no I/O barrier bound.
+     - Low
+     - None yet. The I/O barrier bounds take ``m`` as in section 6.2.
+     - None yet.
+
+The reviewer also worked through these cases and found them sound: the tracker
+budget of the hammer test, the wake of a held request with one and with two
+requests of its port ahead, an AR and an AW to one line in one cycle, an I/O
+write that releases its line before its B followed by a read of the line from
+the same port, a victim placed ahead of a request that has not started, the
+acknowledge hold with victims, rule R4 under a writeback stream, a DVM Complete
+during its own cluster's barrier, two clusters with crossed Syncs, the window of
+section 4.8, the snoops in flight and the memory IDs under the hammer
+conditions, and rule R3 with held requests.
