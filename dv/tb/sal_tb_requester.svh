@@ -170,6 +170,8 @@ class sal_tb_requester;
     check_dvm_id(request);
     if (request.is_write) writes.push_back(request);
     else reads.push_back(request);
+    if (request.is_write) passed_by(request, ar_queue);
+    else passed_by(request, aw_queue);
     on_issue(request);
   endfunction
 
@@ -315,9 +317,8 @@ class sal_tb_requester;
   // held by rule R6, so a cluster request always ranks 0. The rank adds the
   // earlier requests of the port to the line, or the rank of the request in
   // the address register ahead of this one, whichever chain is longer.
-  function void first_valid(sal_tb_request request, ref sal_tb_request other_queue[$]);
-    sal_tb_request ahead[$];
-    bit            has_line = !is_mbd_op(request.opcode);
+  function void first_valid(sal_tb_request request);
+    bit has_line = !is_mbd_op(request.opcode);
 
     request.addr_valid_edge = current_edge + 1;
     request.line_ahead      = 0;
@@ -335,20 +336,30 @@ class sal_tb_requester;
     end
 
     // The address register and the hold register
-    foreach (last_taken[index]) if (!last_taken[index].done) ahead.push_back(last_taken[index]);
-    if (other_queue.size() != 0 && other_queue[0].addr_valid_edge >= 0) begin
-      ahead.push_back(other_queue[0]);
-      if (has_line && other_queue[0].line == request.line && !is_mbd_op(other_queue[0].opcode))
-        request.line_ahead++;
-    end
-
     request.hold_rank = request.line_ahead;
-    foreach (ahead[index]) begin
-      bit same_line = has_line && !is_mbd_op(ahead[index].opcode) &&
-          ahead[index].line == request.line;
-      int rank = ahead[index].hold_rank + (same_line ? 1 : request.line_ahead);
-      if (rank > request.hold_rank) request.hold_rank = rank;
+    foreach (last_taken[index]) if (!last_taken[index].done) rank_behind(request, last_taken[index]);
+  endfunction
+
+  function void rank_behind(sal_tb_request request, sal_tb_request ahead);
+    bit same_line = !is_mbd_op(request.opcode) && !is_mbd_op(ahead.opcode) &&
+        ahead.line == request.line;
+    int rank = ahead.hold_rank + (same_line ? 1 : request.line_ahead);
+    if (rank > request.hold_rank) request.hold_rank = rank;
+  endfunction
+
+  // A request of the other channel handshaken while this one waits goes
+  // ahead of it, which is how the AW of a pair waits behind its AR
+  function void passed_by(sal_tb_request taken, ref sal_tb_request other_queue[$]);
+    sal_tb_request waiting;
+    if (port < NUM_CLUSTERS || other_queue.size() == 0) return;
+    waiting = other_queue[0];
+    if (waiting == null || waiting.addr_valid_edge < 0 || waiting.addr_valid_edge > current_edge)
+      return;
+    if (!is_mbd_op(waiting.opcode) && !is_mbd_op(taken.opcode) && waiting.line == taken.line) begin
+      waiting.line_ahead++;
+      if (waiting.line_ahead > waiting.hold_rank) waiting.hold_rank = waiting.line_ahead;
     end
+    rank_behind(waiting, taken);
   endfunction
 
   // ==========================================================================
@@ -382,7 +393,7 @@ class sal_tb_requester;
     port_if.ar       = '0;
     ar_presented     = ar_queue.size() != 0 && ar_queue[0].addr_valid_edge >= 0;
     if (ar_queue.size() != 0 && (ar_presented || rng.chance(ar_valid_percent))) begin
-      if (ar_queue[0].addr_valid_edge < 0) first_valid(ar_queue[0], aw_queue);
+      if (ar_queue[0].addr_valid_edge < 0) first_valid(ar_queue[0]);
       port_if.ar_valid = 1'b1;
       port_if.ar       = address_of(ar_queue[0]);
     end
@@ -394,7 +405,7 @@ class sal_tb_requester;
                        !aw_queue[0].w_sent && current_edge < aw_queue[0].submit_edge + 64;
     if (aw_queue.size() != 0 && !aw_held_back && (aw_presented || rng.chance(aw_valid_percent)))
     begin
-      if (aw_queue[0].addr_valid_edge < 0) first_valid(aw_queue[0], ar_queue);
+      if (aw_queue[0].addr_valid_edge < 0) first_valid(aw_queue[0]);
       port_if.aw_valid = 1'b1;
       port_if.aw       = address_of(aw_queue[0]);
     end

@@ -140,7 +140,6 @@ package sal_progress_test_pkg;
     string  name;
     longint from_valid[3];
     longint from_handshake[3];
-    longint excess[3];
     string  slowest[3];
     int     count[3];
     int     highest_rank;
