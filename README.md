@@ -211,4 +211,4 @@ Each line is a miss or a gap that is known and not yet closed.
 | Second Sync boundary not exact | sal_mbd decides on a second DVM Sync of a cluster when the Sync reaches it, at least 3 cycles after its AR handshake. A Sync sent up to 2 cycles before the CR of the first Sync's DVM Complete snoop, or 1 cycle before the first Sync's R handshake, is accepted where section 4.8 of the interface specification refuses it. |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
 | Coverage points not reached | Three of 1,316 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, and a snoop job with no target left. `doc/verification.rst` names the feature of each. |
-| CI run time | CI now runs the test list once, under `make coverage`, lints side by side and, on six cores or more, runs the proofs beside the simulations at a higher priority. Neither limit (30 minutes on eight cores, 90 minutes on two) has been shown. Before the change, on eight cores at a load average of 15 to 35, `make lint` took 365 s (319 s of CPU), `make elab` 91 s (74 s) and `make test` 1,921 s (1,707 s), most of it the testbench build. One Verilator run of the whole testbench takes 190 to 250 s of CPU, and every one of the 26 mutant rows still makes its own, about 100 minutes of CPU in all, so on two cores the mutants alone would take about 50 minutes. A run of the new script on two cores, started at a load average above 40 with the memory full, was stopped from outside during `make lint`, and the run on eight cores was not made. The proofs, run alone at that load, reached their time-outs. |
+| CI run time | CI now runs the test list once, under `make coverage`, lints side by side and, on six cores or more, runs the proofs beside the simulations at a higher priority. Neither limit (30 minutes on eight cores, 90 minutes on two) has been shown. Before the change, on eight cores at a load average of 15 to 35, `make lint` took 365 s (319 s of CPU), `make elab` 91 s (74 s) and `make test` 1,921 s (1,707 s), most of it the testbench build. One Verilator run of the whole testbench takes 190 to 250 s of CPU, and every one of the 26 mutant rows still makes its own, about 100 minutes of CPU in all, so on two cores the mutants alone would take about 50 minutes. A run of the new script on two cores, started at a load average above 40 with the memory full, was stopped from outside during `make lint`, and the run on eight cores was not made. Of the proofs, run without the simulations at that load, the victims, completion and coherence tasks reached their time-outs (completion at step 14 of 30) and the others were stopped. |
