@@ -235,6 +235,13 @@ cycles that follow. The macro models write where a mask bit is set, which is
 the polarity the RAM wrapper assumes, so the run cannot confirm that
 polarity.
 
+The table below gives the results on the RTL of commit 67f9977.
+
+| Check | Result | Measured by |
+|---|---|---|
+| Reset from X in Icarus, 400 cycles after reset | Passes, every control output known and idle | `make gate` |
+| gate_mixed on the netlist in Verilator | Not yet run to completion | `make gate` |
+
 ## Known issues
 
 Each line is a miss or a gap that is known and not yet closed.
@@ -242,7 +249,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | Item | Reason |
 |---|---|
 | Layout incomplete | No unit has yet passed `make pnr` under the boundary budget. The layouts of sal_regs, sal_mbd, sal_mem_port and sal_snoop_filter in the table were made under the former port delays, which did not compose. |
-| No gate-level result for the whole block | `make gate` simulates the layout-size netlist, but neither its Verilator test nor its Icarus reset check has yet run to completion, so the block netlist has no result. |
+| Gate-level test of the block incomplete | The layout-size netlist passes the reset check from X in Icarus, but the test gate_mixed has not yet run to completion on it in Verilator, so `make gate` has not passed. |
 | Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. The second of an AR and an AW taken in one cycle counts as handshaken only when it leaves the hold register (rule R7), so its wait there is outside the bound too (design review DR25). |
 | held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
 | DVM Complete behind a held request | A cluster whose AR waits at the ingress behind a request held by rule R6 cannot send the DVM Complete that another cluster's Sync waits for (design review DR21). dvm_complete_behind_held measured a 322-cycle wait before the handshake, within the bound, but no bound for a Sync is specified. |
