@@ -1750,6 +1750,11 @@ barrier and DVM rows are derived in section 6.4.
      - ``T(2)``
      - 5,503
      - 2,000
+   * - Eighth of a run of one I/O port on one line, the most that the
+       hammer conditions allow
+     - ``T(7)``
+     - 14,628
+     - 2,000
    * - Cluster request with DVM traffic
      - ``T(0)`` with ``S_D``
      - 2,644

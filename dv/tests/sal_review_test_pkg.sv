@@ -18,6 +18,8 @@ package sal_review_test_pkg;
   localparam int SF_WAYS = 16;
   localparam int MEM_WRITE_IDS = 16;
   localparam int IO_LINE_LIMIT = 1;
+  // Admission of a woken held request, t_A of section 6.2 with seven ports
+  localparam int HELD_ADMIT_CYCLES = 12;
 
   // ==========================================================================
   // Progress bounds
@@ -720,14 +722,32 @@ package sal_review_test_pkg;
     return request.done_edge;
   endfunction
 
+  // An I/O request handshaken while an earlier request of its port still
+  // holds the line is held by rule R6 until that release, its wake
+  function automatic longint wake_edge(sal_tb_request requests[$], sal_tb_request request);
+    longint wake = 0;
+    if (request.port < NUM_CLUSTERS) return 0;
+    foreach (requests[index]) begin
+      sal_tb_request earlier = requests[index];
+      if (earlier.port != request.port || earlier.issue_edge >= request.issue_edge) continue;
+      if (release_edge(earlier) > request.issue_edge && release_edge(earlier) > wake)
+        wake = release_edge(earlier);
+    end
+    return wake;
+  endfunction
+
   // Requests handshaken in different cycles are served in that order, and
-  // none shows a response before its older neighbour has released the line
+  // none shows a response before its older neighbour has released the line.
+  // A held request keeps no place (section 5.2), so requests handshaken before
+  // its wake and its admission time t_A after it may pass it.
   function automatic void check_line_order(sal_tb_request requests[$], line_t line);
     foreach (requests[older])
     foreach (requests[younger]) begin
       sal_tb_request first = requests[older];
       sal_tb_request second = requests[younger];
+      longint        wake = wake_edge(requests, first);
       if (first.issue_edge >= second.issue_edge) continue;
+      if (wake != 0 && second.issue_edge <= wake + HELD_ADMIT_CYCLES) continue;
       if (second.first_response_edge <= release_edge(first))
         tb_fail($sformatf(
                 "line 0x%0h: %s answered at %0d before %s, handshaken earlier, released it at %0d",
