@@ -37,12 +37,12 @@ The features below are built and exercised by the tests that `make test` runs.
 |---|---|
 | Seven requester ports, every request of the interface specification | Built and tested, with refused requests answered in full (ARLEN + 1 error beats, B after the last W beat) |
 | Tracker table with line queues, same-ID chains, reserved classes and victim placement | Built and tested |
-| Admission in line order with one address request per port (rules R6 and R7) | Built and tested |
+| Admission in handshake order on each line, one address request per port, and requests over the I/O per-line limit admitted at the tail once their port's earlier request releases the line (rules R6 and R7) | Built and tested |
 | Two-bank snoop filter with read-modify-write pipelines, victims and clear after reset | Built and tested |
-| Snoop engine with eight snoops in flight per cluster and CD bypass to R | Built and tested |
+| Snoop engine with eight snoops in flight per cluster, room checked per target cluster, DVM jobs taken within two line jobs, and CD bypass to R | Built and tested |
 | Line data buffer with masked merges, one output bus per bank and credited R streams | Built and tested |
 | Two AXI4 memory ports with same-line write-before-read order, where other lines may pass, and W beats that do not wait for AWREADY | Built and tested |
-| Barriers, DVM forwarding and DVM Sync collection | Built and tested, with random DVM traffic from all four clusters across a drain |
+| Barriers, DVM forwarding and DVM Sync collection, with one request register per port in sal_mbd | Built and tested, with random DVM traffic from all four clusters across a drain |
 | APB register file, error log, drain and broadcast mode | Built and tested, with mode switches under traffic |
 | Proof harness at proof size, with its properties bound into every simulation | Built; bounded proofs pass at the depths of `doc/verification.rst`, none unbounded (known issues) |
 | Line, branch and cover-point coverage of the RTL | Measured in CI by `make coverage` |
@@ -105,28 +105,42 @@ register map in `include/sal_regs.h`.
 
 ## Results
 
-The simulation figures below were measured on the design at full size. Each
-names the make target and the test that measured it.
+The simulation figures below were measured on the design at full size, in
+the run of the whole test list under `make coverage`, which checks every test
+as `make test` does. Each names the test that measured it. Progress figures
+run from the first cycle in which the requester drives VALID to the response
+handshake, as section 6 of the interface specification counts them, with the
+time from the address handshake in parentheses. The slowest request from its
+first VALID in the hammer runs is one of the first requests after reset,
+whose wait includes the filter clear.
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
-| Unloaded filter miss, request handshake to ARVALID | 5 cycles | 6 | `make test`, latency |
-| Unloaded filter hit, request handshake to ACVALID | 5 cycles | 5 | `make test`, latency |
-| First forwarded CD beat to RVALID | 2 cycles | 3 | `make test`, latency and forward_offsets |
-| Broadcast mode: miss, hit, CD to R | 11, 5, 2 cycles | reported | `make test`, latency |
-| Read bandwidth of both memory ports, 32-cycle memory, cold, warm, single ID | 100%, 93%, 100% | 90% | `make test`, bandwidth |
-| Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 93% | 90% | `make test`, bandwidth_with_writebacks |
-| Read bandwidth, 120-cycle memory | 83% | reported | `make test`, bandwidth |
-| Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
-| Seven ports on eight lines, slowest request | 442 cycles | 2,000 cycles | `make test`, hammer |
-| I/O requests held by the per-line limit with clusters joining the line, slowest request | 872 cycles | 2,000 cycles | `make test`, hammer_held_io |
-| Seven ports on eight lines, slowest request, broadcast mode | 606 cycles | reported | `make test`, hammer_broadcast |
-| RTL lines and branches covered, 6 points excluded | 99.6% (534 of 536), 99.9% (779 of 780) | 90% | `make coverage` |
+| Unloaded filter miss, request handshake to ARVALID | 5 cycles | 6 | `make coverage`, latency |
+| Unloaded filter hit, request handshake to ACVALID | 5 cycles | 5 | `make coverage`, latency |
+| First forwarded CD beat to RVALID | 2 cycles | 3 | `make coverage`, latency and forward_offsets |
+| Broadcast mode: miss, hit, CD to R | 11, 5, 2 cycles | reported | `make coverage`, latency |
+| Read bandwidth of both memory ports, 32-cycle memory, cold, warm, single ID | 100%, 93%, 100% | 90% | `make coverage`, bandwidth |
+| Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 93% | 90% | `make coverage`, bandwidth_with_writebacks |
+| Read bandwidth, 120-cycle memory | 83% | reported | `make coverage`, bandwidth |
+| Read bandwidth, broadcast mode | 100% | reported | `make coverage`, bandwidth |
+| Seven ports on eight lines, slowest cluster, I/O and held I/O request | 1,135 (341), 1,092 (174), 861 (659) cycles | 2,000 cycles | `make coverage`, hammer |
+| I/O requests held by the per-line limit with clusters joining the line, slowest cluster, I/O and held I/O request | 566 (566), 293 (293), 1,163 (872) cycles | 2,000 cycles | `make coverage`, hammer_held_io |
+| Seven ports on eight lines, broadcast mode, slowest cluster, I/O and held I/O request | 1,188 (461), 1,145 (260), 1,014 (846) cycles | reported | `make coverage`, hammer_broadcast |
+| Three I/O ports with eight requests each, half on one hot line, slowest cluster, I/O and held I/O request | 1,116 (348), 1,086 (63), 1,304 (718) cycles | 2,000 cycles | `make coverage`, hot_line_io_storm |
+| Request of IO0 behind its own held request | 1,264 cycles, 647 before the handshake, against 2,922 for the terms of the test | section 6.2 | `make coverage`, held_port_wait |
+| Wait of a ready response behind responses waiting for collation | 13 cycles against 72 | section 6.2 | `make coverage`, collation_holds_r |
+| DVM Complete of a cluster while an I/O request of its line is held, first VALID to handshake | 7 cycles against 12 | section 6.2 | `make coverage`, dvm_complete_behind_held |
+| DVM message behind a stream of line snoops | 351 cycles against 1,791 | section 6.4 | `make coverage`, review3_dvm_behind_snoop_stream |
+| Barrier half, Sync R beat and Sync end of other ports beside back-to-back DVM messages of C0 | 13, 40, 137 cycles against 48, 387, 689 | section 6.4 | `make coverage`, mbd_port_independence |
+| Synchronization barrier of IO0 beside a stream of posted writes | 180 cycles against 4,652 | section 6.4 | `make coverage`, sync_barrier_write_stream |
+| Sync of C1 while C0 sends its DVM Complete during its own barrier, R beat and end | 49, 81 cycles against 387, 689 | section 6.4 | `make coverage`, dvm_complete_during_barrier |
+| RTL lines and branches covered, 6 points excluded | 99.6% (552 of 554), 99.7% (796 of 798) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 3 proved equivalent, 2 waived of 31 | every row | `make mutants` |
 | Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 403 s | every property | `make formal` |
-| Message model, states and run time | 6,611,500, 198 s (under load) | 300 s | `make model` |
-| Pipeline model, states and run time | 2,021,877, 100 s (under load) | 300 s | `make model` |
+| Message model, states and run time on two cores | 4,412,630, 229 s (load average about 30) | 300 s | `make model` |
+| Pipeline model, states and run time on two cores | 1,461,912, 131 s (load average about 30) | 300 s | `make model` |
 
 Synthesis runs the OpenROAD flow on ASAP7 at 425 MHz, timing data pins only
 before placement at the slow corner. The table below gives the cells per unit
@@ -251,16 +265,16 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | No unit has yet passed `make pnr` under the boundary budget. The layouts of sal_regs, sal_mbd, sal_mem_port and sal_snoop_filter in the table were made under the former port delays, which did not compose. |
+| Layout incomplete | No unit has yet passed `make pnr` under the boundary budget. The layouts of sal_regs, sal_mbd, sal_mem_port and sal_snoop_filter in the table were made under the former port delays, which did not compose. Under the budget sal_mem_port misses by 354 ps on the path from the line buffer's drain data (`i_drain_data`) to the AXI W output, which must be registered. The tracker table has input-to-output paths (admission to `o_admit_ready` and to the filter request, filter response to the snoop job and the memory request, among others) and the snoop engine has three (`i_enable` to the CR and CD READY), which the budget gives no time. The other units have not been analysed under the budget. |
 | Gate-level test of the block incomplete | The layout-size netlist passes the reset check from X in Icarus, but the test gate_mixed has not yet run to completion on it in Verilator, so `make gate` has not passed. |
-| Progress bound broken by review | The bound of the interface specification (section 6.2) is 1,940 cycles for every request under the hammer conditions (3,450 before rules R6 and R7 changed). A review (design review DR19 to DR21) showed that rule R7 moves the wait of a request behind a held one to before its handshake, outside the bound, and that a response waiting for collation holds its R channel, which can take the bound to about 2,290 cycles. collation_holds_r held the R channel for at most 23 cycles and did not show the second case at the ports. The second of an AR and an AW taken in one cycle counts as handshaken only when it leaves the hold register (rule R7), so its wait there is outside the bound too (design review DR25). |
-| held_port_wait fails | A request of IO0 behind its own request held by rule R6 took 1,478 cycles from its first VALID, 641 of them before its handshake, against the section 6.2 bound of 1,460 cycles for the terms of the test (design review DR19). The design keeps the port closed as rule R7 requires, and the bound counts only from the handshake. |
-| victim_one_way not yet run | The test of the one-way filter (`SF_WAYS` 1) is in the test list, marked known-issue, because its testbench build did not finish on the shared machine. Verilator accepts the test and the testbench at that size, so the mark stays until its first pass. |
-| DVM Complete behind a held request | A cluster whose AR waits at the ingress behind a request held by rule R6 cannot send the DVM Complete that another cluster's Sync waits for (design review DR21). dvm_complete_behind_held measured a 322-cycle wait before the handshake, within the bound, but no bound for a Sync is specified. |
+| Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement: 3,678, 5,503 and 14,628 cycles for the second, third and eighth of a run of requests of one I/O port to one line (design review DR31 and DR36), 2,644 cycles for a cluster request under DVM traffic, and 2,664 and 2,747 cycles for a memory and a synchronization barrier under DVM traffic. Cluster requests and I/O requests that are not held are bounded by 1,853 cycles without DVM traffic. Every measured request stayed below 2,000 cycles. |
+| Waits outside the bound | A review of the rules as built (design review DR37 to DR46) found waits that section 6 does not count. The two High rows: a response whose snoops are collated may start on the R channel before its last beat is in the line buffer, so a ready response can wait behind several of them (DR37), and the line buffer banks serve 13 writers and 9 readers in turn, a wait that is not a term of the bound (DR38). Either can take the bound of a request that is not held to about 3,200 to 3,600 cycles. The other rows are Medium or Low gaps of the text (DVM Completes queued behind each other, the end of a Sync in rule 9 against section 4.8, DVM Complete matching, the memory port W channel, shared sal_mbd and ingress registers, the I/O barrier). |
+| victim_one_way fails | The test of the one-way filter (`SF_WAYS` 1) fails: after a MakeUnique of another line of its set made a victim of line 0xb09, held UniqueDirty by another cluster, the victim snoop was made and the holder left the line, but memory did not receive the dirty data. The cause has not been found, so a loss of dirty data on a victim made by MakeUnique is not ruled out. |
+| snoop_slow_cluster does not build its case | The test checks that C0 and C1 keep their rate while C3 answers snoops slowly, but C3 had eight snoops in flight for only 2,725 of 8,000 cycles, so the test fails by its own check that the case was shown. |
+| Second Sync window | Section 4.8 gives the window in which a second Sync of a cluster may be accepted or refused as ``t_B - 1`` and ``t_B - 2`` cycles before the end of the first. A Sync that waits behind its own cluster's earlier DVM request in the sal_mbd register of its port, or one to be refused while another port's refusal holds the error register, is decided later than that, which the section does not yet count. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 26-cycle bound to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
-| Second Sync boundary not exact | sal_mbd decides on a second DVM Sync of a cluster when the Sync reaches it, at least 3 cycles after its AR handshake. A Sync sent up to 2 cycles before the CR of the first Sync's DVM Complete snoop, or 1 cycle before the first Sync's R handshake, is accepted where section 4.8 of the interface specification refuses it. |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
-| Coverage points not reached | Three of 1,316 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, and a snoop job with no target left. `doc/verification.rst` names the feature of each. |
+| Coverage points not reached | Four of 1,352 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and the branch of the ingress for a busy sal_mbd request input, which sal_mbd now holds ready. `doc/verification.rst` names the feature of the first three. |
 | CI run time | CI now runs the test list once, under `make coverage`, lints side by side and, on six cores or more, runs the proofs beside the simulations at a higher priority. Neither limit (30 minutes on eight cores, 90 minutes on two) has been shown. Before the change, on eight cores at a load average of 15 to 35, `make lint` took 365 s (319 s of CPU), `make elab` 91 s (74 s) and `make test` 1,921 s (1,707 s), most of it the testbench build. One Verilator run of the whole testbench takes 190 to 250 s of CPU, and every one of the 26 mutant rows still makes its own, about 100 minutes of CPU in all, so on two cores the mutants alone would take about 50 minutes. A run of the new script on two cores, started at a load average above 40 with the memory full, was stopped from outside during `make lint`, and the run on eight cores was not made. Of the proofs, run without the simulations at that load, the victims, completion and coherence tasks reached their time-outs (completion at step 14 of 30) and the others were stopped. |
