@@ -1302,7 +1302,11 @@ and the ``t_B - 2`` cycles before ``E`` when it is the R handshake, which is
 17 and 16 cycles at full size. A Sync to be refused also waits in sal_mbd
 until the one error register of sal_mbd is free, and the window grows by
 that wait, which arises only while second barriers or Syncs of other ports
-are refused at the same time. With no other request at the ingress and no
+are refused at the same time. A Sync that reaches the sal_mbd register of
+its port behind an earlier DVM message of its own cluster, which waits there
+for its record, is decided only when that message is taken, up to ``t_DVM``
+later, and the window grows by that wait too. With no other request at the
+ingress and no
 other refusal the window shrinks to the 2 cycles before the CR handshake and
 the 1 cycle before the R handshake. A Sync handshaken before the window gets
 SLVERR as a second outstanding Sync (Table 29).

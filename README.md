@@ -271,7 +271,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Waits outside the bound | A review of the rules as built (design review DR37 to DR46) found waits that section 6 does not count. The two High rows: a response whose snoops are collated may start on the R channel before its last beat is in the line buffer, so a ready response can wait behind several of them (DR37), and the line buffer banks serve 13 writers and 9 readers in turn, a wait that is not a term of the bound (DR38). Either can take the bound of a request that is not held to about 3,200 to 3,600 cycles. The other rows are Medium or Low gaps of the text (DVM Completes queued behind each other, the end of a Sync in rule 9 against section 4.8, DVM Complete matching, the memory port W channel, shared sal_mbd and ingress registers, the I/O barrier). |
 | victim_one_way fails | The test of the one-way filter (`SF_WAYS` 1) fails: after a MakeUnique of another line of its set made a victim of line 0xb09, held UniqueDirty by another cluster, the victim snoop was made and the holder left the line, but memory did not receive the dirty data. The cause has not been found, so a loss of dirty data on a victim made by MakeUnique is not ruled out. |
 | snoop_slow_cluster does not build its case | The test checks that C0 and C1 keep their rate while C3 answers snoops slowly, but C3 had eight snoops in flight for only 2,725 of 8,000 cycles, so the test fails by its own check that the case was shown. |
-| Second Sync window | Section 4.8 gives the window in which a second Sync of a cluster may be accepted or refused as ``t_B - 1`` and ``t_B - 2`` cycles before the end of the first. A Sync that waits behind its own cluster's earlier DVM request in the sal_mbd register of its port, or one to be refused while another port's refusal holds the error register, is decided later than that, which the section does not yet count. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 26-cycle bound to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
