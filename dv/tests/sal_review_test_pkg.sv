@@ -747,7 +747,7 @@ package sal_review_test_pkg;
       sal_tb_request second = requests[younger];
       longint        wake = wake_edge(requests, first);
       if (first.issue_edge >= second.issue_edge) continue;
-      if (wake != 0 && second.issue_edge <= wake + HELD_ADMIT_CYCLES) continue;
+      if (wake != 0 && second.issue_edge <= wake + longint'(HELD_ADMIT_CYCLES)) continue;
       if (second.first_response_edge <= release_edge(first))
         tb_fail($sformatf(
                 "line 0x%0h: %s answered at %0d before %s, handshaken earlier, released it at %0d",
