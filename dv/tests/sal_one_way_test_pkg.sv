@@ -37,6 +37,18 @@ package sal_one_way_test_pkg;
     return int'(env.memory.line_writes[line]);
   endfunction
 
+  // A victim's posted write leaves after the last CD beat, and no model is
+  // busy meanwhile, so wait_idle can return before it reaches memory.
+  task automatic wait_written(sal_tb_env env, line_t line, int writes_before);
+    longint start_edge = current_edge;
+    while (memory_writes_of(
+        env, line
+    ) <= writes_before) begin
+      env.wait_edges(1);
+      if (current_edge - start_edge > 2000) break;
+    end
+  endtask
+
   // With one way, an inclusive filter lets the clusters cache at most one
   // line of a set, so two held lines of one set are a lost victim.
   function automatic void check_one_line_per_set(sal_tb_env env, string when);
@@ -100,6 +112,7 @@ package sal_one_way_test_pkg;
     request = env.cluster[requester].make_request(opcode, fresh);
     env.transact(request);
     env.wait_idle();
+    if (dirty) wait_written(env, held, writes);
 
     if (victim_snoops(env, holder, held, marks[holder]) != 1)
       tb_fail($sformatf("%s made %0d victim snoops of line 0x%0h, expected 1",
