@@ -96,13 +96,15 @@ module sal_formal_top
     end
 
     // DR7, a victim of line 0x0 placed ahead of a queued ReadNoSnoop
+    // The ReadNoSnoop comes a cycle after the ReadShared, because requests of
+    // one line handshaken in the same cycle are admitted in a free order.
     if (SCRIPT == SCRIPT_DR7 && script_cycle_r == 6'd2) begin
       cluster_choice[0].issue_read = 1'b1;
       cluster_choice[0].read_op    = 4'(OP_READ_SHARED);
-      io_choice[0].issue_read      = 1'b1;
-      io_choice[0].read_len        = 2'd3;
     end
     if (SCRIPT == SCRIPT_DR7 && script_cycle_r == 6'd3) begin
+      io_choice[0].issue_read      = 1'b1;
+      io_choice[0].read_len        = 2'd3;
       cluster_choice[1].issue_read = 1'b1;
       cluster_choice[1].read_op    = 4'(OP_READ_SHARED);
       cluster_choice[1].read_line  = 2'd1;
