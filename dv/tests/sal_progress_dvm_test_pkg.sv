@@ -390,11 +390,14 @@ package sal_progress_dvm_test_pkg;
       takes.push_back(take);
     end
     foreach (takes[index]) env.wait_acked(takes[index]);
-    env.cluster[3].policy             = SNOOP_POLICY_KEEP;
-    env.cluster[3].clean_data_percent = 100;
-    env.cluster[3].snoop_delay_min    = slow_delay;
-    env.cluster[3].snoop_delay_max    = slow_delay;
-    snoops_before                     = env.cluster[3].snoops_answered;
+
+    // C3 keeps its lines and answers without data. Answers with data leave
+    // CD at most one per four cycles, and each release is followed by the
+    // block's refill gap, which would empty a slot most of the time.
+    env.cluster[3].policy          = SNOOP_POLICY_QUIET;
+    env.cluster[3].snoop_delay_min = slow_delay;
+    env.cluster[3].snoop_delay_max = slow_delay;
+    snoops_before                  = env.cluster[3].snoops_answered;
 
     fork
       traffic.run();
@@ -442,7 +445,7 @@ package sal_progress_dvm_test_pkg;
     int fast_completed;
     int difference;
 
-    rate_run(env, SLOW_ANSWER, slow_completed);
+    rate_run(env, HAMMER_SNOOP_LATENCY, slow_completed);
     rate_run(env, 1, fast_completed);
     difference = fast_completed > slow_completed ? fast_completed - slow_completed :
         slow_completed - fast_completed;

@@ -269,7 +269,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | Gate-level test of the block incomplete | The layout-size netlist passes the reset check from X in Icarus, but the test gate_mixed has not yet run to completion on it in Verilator, so `make gate` has not passed. |
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement: 3,678, 5,503 and 14,628 cycles for the second, third and eighth of a run of requests of one I/O port to one line (design review DR31 and DR36), 2,644 cycles for a cluster request under DVM traffic, and 2,664 and 2,747 cycles for a memory and a synchronization barrier under DVM traffic. Cluster requests and I/O requests that are not held are bounded by 1,853 cycles without DVM traffic. Every measured request stayed below 2,000 cycles. |
 | Waits outside the bound | A review of the rules as built (design review DR37 to DR46) found waits that section 6 does not count. The two High rows: a response whose snoops are collated may start on the R channel before its last beat is in the line buffer, so a ready response can wait behind several of them (DR37), and the line buffer banks serve 13 writers and 9 readers in turn, a wait that is not a term of the bound (DR38). Either can take the bound of a request that is not held to about 3,200 to 3,600 cycles. The other rows are Medium or Low gaps of the text (DVM Completes queued behind each other, the end of a Sync in rule 9 against section 4.8, DVM Complete matching, the memory port W channel, shared sal_mbd and ingress registers, the I/O barrier). |
-| snoop_slow_cluster does not build its case | The test checks that C0 and C1 keep their rate while C3 answers snoops slowly, but C3 had eight snoops in flight for only 2,725 of 8,000 cycles, so the test fails by its own check that the case was shown. |
+| snoop_slow_cluster does not build its case | The test checks that C0 and C1 keep their rate while C3 answers snoops slowly, and it needs eight snoops in flight at C3 for 75% of its 8,000-cycle window. The block issues the next AC to a cluster about three cycles after the snoop that held the slot ends, and a slot is empty during that gap. When C3 answers with data, its CD bursts end at least four cycles apart and the gaps never overlap, so eight were in flight for only 2,725 cycles. C3 now answers without data at the 32-cycle limit, and eight were in flight for 5,261 cycles (66%), still short of the check, so the rate comparison has not been made. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 26-cycle bound to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
