@@ -273,13 +273,17 @@ environment of each task.
        behind another request on its line while both normal trackers were
        held, with a victim snoop between its issue and its B.
 
-Table 5 gives the results of ``make formal`` with ``JOBS=3`` on the
-project's eight-core machine, which other jobs shared during the run at a load
-average of about 17. The time is the wall time of each task from the start of
-its sby call, and the whole run took 810 s. The timeouts leave 1.5 to 3 times
-the time measured, because the run time grows with the load of the machine. A
-reach task fails at the step given, and its trace was checked by hand in the
-VCD that sby writes.
+Table 5 gives the results of ``make formal`` with ``JOBS=3`` in a run of
+``.ci/run`` on an eight-core machine, where the proofs ran beside the
+simulations of ``make coverage`` at a load average of about 15. The time is the
+wall time of each task from the start of its sby call, and the whole run took
+612 s. The reach_dr7 row comes from a run of that task alone after its script
+sent the ReadNoSnoop one cycle later, because requests of one line handshaken
+in the same cycle are admitted in a free order. The timeouts leave 1.5 to 3
+times the time measured, because the run time grows with the load of the
+machine. A reach task fails at the step given. The traces were checked by
+hand in the VCD that sby writes when the scripts were written, and the trace
+of the revised reach_dr7 script was not.
 
 .. list-table:: Table 5. Results of make formal
    :header-rows: 1
@@ -295,49 +299,49 @@ VCD that sby writes.
      - 20
      - PASS
      - PASS
-     - 468
+     - 365
      - 900
    * - completion
      - 30
      - PASS
      - PASS
-     - 576
+     - 373
      - 1200
    * - coherence
      - 17
      - PASS
      - PASS
-     - 285
+     - 209
      - 900
    * - races
      - 17
      - PASS
      - PASS
-     - 236
+     - 167
      - 600
    * - ordering
      - 16
      - PASS
      - PASS
-     - 239
+     - 198
      - 600
    * - reach_dr3
      - 56
      - FAIL
      - FAIL at step 54
-     - 194
+     - 203
      - 300
    * - reach_snoop
      - 22
      - FAIL
      - FAIL at step 17
-     - 134
+     - 120
      - 300
    * - reach_dr7
      - 40
      - FAIL
      - FAIL at step 37
-     - 100
+     - 124
      - 300
    * - formal:
      - all

@@ -138,7 +138,7 @@ whose wait includes the filter clear.
 | RTL lines and branches covered, 6 points excluded | 99.6% (552 of 554), 99.7% (796 of 798) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 3 proved equivalent, 2 waived of 31 | every row | `make mutants` |
-| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 403 s | every property | `make formal` |
+| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 612 s beside the simulations | every property | `make formal` |
 | Message model, states and run time on two cores | 4,412,630, 229 s (load average about 30) | 300 s | `make model` |
 | Pipeline model, states and run time on two cores | 1,461,912, 131 s (load average about 30) | 300 s | `make model` |
 
@@ -271,7 +271,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | Waits outside the bound | A review of the rules as built (design review DR37 to DR46) found waits that section 6 does not count. The two High rows: a response whose snoops are collated may start on the R channel before its last beat is in the line buffer, so a ready response can wait behind several of them (DR37), and the line buffer banks serve 13 writers and 9 readers in turn, a wait that is not a term of the bound (DR38). Either can take the bound of a request that is not held to about 3,200 to 3,600 cycles. The other rows are Medium or Low gaps of the text (DVM Completes queued behind each other, the end of a Sync in rule 9 against section 4.8, DVM Complete matching, the memory port W channel, shared sal_mbd and ingress registers, the I/O barrier). |
 | snoop_slow_cluster does not build its case | The test checks that C0 and C1 keep their rate while C3 answers snoops slowly, and it needs eight snoops in flight at C3 for 75% of its 8,000-cycle window. The block issues the next AC to a cluster about three cycles after the snoop that held the slot ends, and a slot is empty during that gap. When C3 answers with data, its CD bursts end at least four cycles apart and the gaps never overlap, so eight were in flight for only 2,725 cycles. C3 now answers without data at the 32-cycle limit, and eight were in flight for 5,261 cycles (66%), still short of the check, so the rate comparison has not been made. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
-| Completion bound is not the specification's | The completion task shows a 26-cycle bound to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
+| Completion bound is not the specification's | The completion task shows a 27-cycle bound, counted from the first VALID, to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
 | Coverage points not reached | Four of 1,352 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and the branch of the ingress for a busy sal_mbd request input, which sal_mbd now holds ready. `doc/verification.rst` names the feature of the first three. |
