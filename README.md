@@ -267,6 +267,7 @@ Each line is a miss or a gap that is known and not yet closed.
 |---|---|
 | Layout incomplete | No unit has yet passed `make pnr` under the boundary budget. The layouts of sal_regs, sal_mbd, sal_mem_port and sal_snoop_filter in the table were made under the former port delays, which did not compose. Under the budget sal_mem_port misses by 354 ps on the path from the line buffer's drain data (`i_drain_data`) to the AXI W output, which must be registered. The tracker table has input-to-output paths (admission to `o_admit_ready` and to the filter request, filter response to the snoop job and the memory request, among others) and the snoop engine has three (`i_enable` to the CR and CD READY), which the budget gives no time. The other units have not been analysed under the budget. |
 | Gate-level test of the block incomplete | The layout-size netlist passes the reset check from X in Icarus, but the test gate_mixed has not yet run to completion on it in Verilator, so `make gate` has not passed. |
+| Full size not synthesized again | `make synth SIZE=full` was started on the present RTL and stopped before it ended, while it mapped the tracker table, so the full-size column above is from an earlier design. The present RTL adds per-cluster snoop room and an oldest-job reserve to the tracker table's snoop pick and one request register per port to sal_mbd, whose full-size area and timing are not known. |
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement: 3,678, 5,503 and 14,628 cycles for the second, third and eighth of a run of requests of one I/O port to one line (design review DR31 and DR36), 2,644 cycles for a cluster request under DVM traffic, and 2,664 and 2,747 cycles for a memory and a synchronization barrier under DVM traffic. Cluster requests and I/O requests that are not held are bounded by 1,853 cycles without DVM traffic. Every measured request stayed below 2,000 cycles. |
 | Waits outside the bound | A review of the rules as built (design review DR37 to DR46) found waits that section 6 does not count. The two High rows: a response whose snoops are collated may start on the R channel before its last beat is in the line buffer, so a ready response can wait behind several of them (DR37), and the line buffer banks serve 13 writers and 9 readers in turn, a wait that is not a term of the bound (DR38). Either can take the bound of a request that is not held to about 3,200 to 3,600 cycles. The other rows are Medium or Low gaps of the text (DVM Completes queued behind each other, the end of a Sync in rule 9 against section 4.8, DVM Complete matching, the memory port W channel, shared sal_mbd and ingress registers, the I/O barrier). |
 | snoop_slow_cluster does not build its case | The test checks that C0 and C1 keep their rate while C3 answers snoops slowly, and it needs eight snoops in flight at C3 for 75% of its 8,000-cycle window. The block issues the next AC to a cluster about three cycles after the snoop that held the slot ends, and a slot is empty during that gap. When C3 answers with data, its CD bursts end at least four cycles apart and the gaps never overlap, so eight were in flight for only 2,725 cycles. C3 now answers without data at the 32-cycle limit, and eight were in flight for 5,261 cycles (66%), still short of the check, so the rate comparison has not been made. |
@@ -275,4 +276,4 @@ Each line is a miss or a gap that is known and not yet closed.
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
 | Coverage points not reached | Four of 1,352 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and the branch of the ingress for a busy sal_mbd request input, which sal_mbd now holds ready. `doc/verification.rst` names the feature of the first three. |
-| CI run time | CI now runs the test list once, under `make coverage`, lints side by side and, on six cores or more, runs the proofs beside the simulations at a higher priority. Neither limit (30 minutes on eight cores, 90 minutes on two) has been shown. Before the change, on eight cores at a load average of 15 to 35, `make lint` took 365 s (319 s of CPU), `make elab` 91 s (74 s) and `make test` 1,921 s (1,707 s), most of it the testbench build. One Verilator run of the whole testbench takes 190 to 250 s of CPU, and every one of the 26 mutant rows still makes its own, about 100 minutes of CPU in all, so on two cores the mutants alone would take about 50 minutes. A run of the new script on two cores, started at a load average above 40 with the memory full, was stopped from outside during `make lint`, and the run on eight cores was not made. Of the proofs, run without the simulations at that load, the victims, completion and coherence tasks reached their time-outs (completion at step 14 of 30) and the others were stopped. |
+| CI run time | CI runs the test list once, under `make coverage`, lints side by side and, on six cores or more, runs the proofs beside the simulations. A run of `.ci/run` on a clean clone with an empty HOME took about 60 minutes on eight cores shared with a full-size synthesis and other builds (load average 12 to 18): 9 minutes for the packages, lint and elab, 21 for `make coverage` with the proofs beside it (612 s), and about 30 for `make mutants`. Neither limit (30 minutes on eight cores, 90 minutes on two) has been shown, and no run on two cores was made. Every one of the 26 mutant rows that name a test still verilates the whole testbench, 190 to 250 s of CPU each, so the mutants alone take about 50 minutes on two cores. |
