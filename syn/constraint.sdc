@@ -43,12 +43,28 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port]
 # Port delays
 # ============================================================================
 
-set inputs [all_inputs -no_clocks]
+# Port delays count from the clock at a flop of the unit, not at its clock
+# port. Units on one balanced tree see the same leaf arrival, so a port timed
+# from the clock port alone would take the whole insertion delay as hold
+# margin to fix (thousands of hold buffers) and lose it again from setup.
+# Before CTS the clock is ideal and the reference adds nothing.
+proc sal_io_reference {} {
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      return $pin
+    }
+  }
+  error "boundary budget: no flop to time the ports from"
+}
 
-set_input_delay  -max [expr {$reserve + $default_share}]    -clock $clk_name $inputs
-set_input_delay  -min $input_min                            -clock $clk_name $inputs
-set_output_delay -max [expr {$clk_period - $default_share}] -clock $clk_name [all_outputs]
-set_output_delay -min [expr {-$output_hold}]                -clock $clk_name [all_outputs]
+set io_clock [list -clock $clk_name -reference_pin [sal_io_reference]]
+set inputs   [all_inputs -no_clocks]
+
+set_input_delay  -max [expr {$reserve + $default_share}]    {*}$io_clock $inputs
+set_input_delay  -min $input_min                            {*}$io_clock $inputs
+set_output_delay -max [expr {$clk_period - $default_share}] {*}$io_clock [all_outputs]
+set_output_delay -min [expr {-$output_hold}]                {*}$io_clock [all_outputs]
 
 # A port named in the table must exist, so that a renamed port fails the run
 # instead of falling back to the default
@@ -67,12 +83,12 @@ set design $::env(DESIGN_NAME)
 
 foreach {driver_unit driver_port share receivers} $budget_table {
   if {$design eq $driver_unit} {
-    set_output_delay -max [expr {$clk_period - $share}] -clock $clk_name \
+    set_output_delay -max [expr {$clk_period - $share}] {*}$io_clock \
       [sal_budget_ports $driver_unit $driver_port]
   }
   foreach {receiver_unit receiver_port} $receivers {
     if {$design eq $receiver_unit} {
-      set_input_delay -max [expr {$reserve + $share}] -clock $clk_name \
+      set_input_delay -max [expr {$reserve + $share}] {*}$io_clock \
         [sal_budget_ports $receiver_unit $receiver_port]
     }
   }
