@@ -27,7 +27,7 @@ FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: lint elab test coverage formal mutants model synth pnr gate clean run-tests \
+.PHONY: lint elab test coverage formal mutants model synth pnr gate budget clean run-tests \
         $(addprefix lint-,$(LINT_STEPS))
 
 # ============================================================================
@@ -362,6 +362,43 @@ pnr:
 	    fi; \
 	  done; \
 	  exit $$rc
+
+# ============================================================================
+# Connection budgets
+# ============================================================================
+
+# Synthesizes every unit as make pnr does and the block at layout size, puts
+# the units under the block's top module, times the composed block with the
+# reserve on every crossing between units and writes the share of each
+# connection to syn/budget_table.tcl. The run fails on a composed path that
+# misses, and the table is written all the same.
+BUDGET_TOP := $(PNR_DIR)/budget_top.v
+
+budget:
+	@$(call require,yosys)
+	@$(call require,sta)
+	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@for unit in $(LAYOUT_UNITS); do \
+	  work=$(PNR_DIR)/$$unit; mkdir -p $$work; \
+	  echo "budget: synthesis of $$unit, log $$work/synth.log"; \
+	  $(MAKE) -C $$work -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    WORK_HOME=$$work SAL_ROOT=$(CURDIR) SAL_RTL_LIST=$(RTL_LIST) SIZE=layout UNIT=$$unit \
+	    NUM_CORES=$(NUM_CORES) synth > $$work/synth.log 2>&1 || exit 1; \
+	  done
+	$(MAKE) --no-print-directory synth SIZE=layout
+	awk '/^module \\sal_/ { skip = 1 } !skip { print } skip && /^endmodule/ { skip = 0 }' \
+	  $(BUILD)/syn-layout/results/asap7/$(TOP)/base/1_2_yosys.v | grep -v '^ *(\*.*\*) *$$' | \
+	  sed 's/^\( *\)\\\(sal_[a-z_]*\)\$$$(TOP)\.[^ ]* /\1\2 /' > $(BUDGET_TOP)
+	NETLIST=$(BUDGET_TOP) \
+	  UNIT_NETLISTS="$(foreach unit,$(LAYOUT_UNITS),$(PNR_DIR)/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v)" \
+	  LIBS="$$($(MAKE) -s -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) SAL_ROOT=$(CURDIR) \
+	    SIZE=layout UNIT=sal_regs WORK_HOME=$(PNR_DIR)/sal_regs print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  SDC=syn/constraint.sdc SDC_FILE=$(abspath syn/constraint.sdc) TABLE=syn/budget_table.tcl \
+	  sta -no_init -exit syn/budget.tcl > $(PNR_DIR)/budget.log 2>&1 \
+	  || { echo "error: sta stopped, log $(PNR_DIR)/budget.log" >&2; exit 1; }
+	@grep '^budget:' $(PNR_DIR)/budget.log
+	@if grep -q VIOLATED $(PNR_DIR)/budget.log; then \
+	  echo "error: composed paths miss, log $(PNR_DIR)/budget.log" >&2; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)

@@ -27,10 +27,18 @@ set default_share   1050
 set output_hold     60
 set input_min       [expr {$output_hold - $skew_reserve}]
 
-# Connections whose driver keeps another share than the default. Each row
-# gives the driving unit and port, the driver's share in ps and every port
-# that receives it, so both ends of a connection are set from one row.
-set budget_table {
+# Connections between units take their split from syn/budget_table.tcl.
+# Each row gives the driving unit and port, the driver's share in ps and
+# every port that receives it, so both ends of a connection are set from one
+# row. The shares are the latest arrivals at the driving ports in the
+# layout-size netlist of the whole block, timed with the reserve on every
+# crossing, plus a margin for the driver's own layout (make budget).
+set budget_table {}
+# The flow reads a copy of this file from its results folder
+if {[info exists ::env(SDC_FILE)]} {
+  source [file join [file dirname $::env(SDC_FILE)] budget_table.tcl]
+} else {
+  source [file join [file dirname [info script]] budget_table.tcl]
 }
 
 # ============================================================================
