@@ -293,6 +293,7 @@ module sal_home_node
     .i_rst_n             (i_rst_n),
     .i_enable            (filter_clear_done),
     .i_coherence_enable  (coherence_enable),
+    .i_in_domain         (in_domain),
     .i_ar_valid          (port_ar_valid),
     .o_ar_ready          (port_ar_ready),
     .i_ar                (port_ar),

@@ -16,6 +16,7 @@ module sal_ingress
     input logic                    i_rst_n,
     input logic                    i_enable,
     input logic [NUM_CLUSTERS-1:0] i_coherence_enable,
+    input logic [NUM_CLUSTERS-1:0] i_in_domain,
 
     // Requester address and data channels
     input  logic    [NUM_PORTS-1:0] i_ar_valid,
@@ -159,6 +160,9 @@ module sal_ingress
   logic           [NUM_PORTS-1:0][JOB_COUNT_WIDTH-1:0] w_job_count;
   w_job_t         [NUM_PORTS-1:0]                      w_job;
   w_job_t                                              w_job_new;
+  logic           [NUM_PORTS-1:0]                      port_empty;
+  logic           [NUM_PORTS-1:0]                      draining;
+  logic           [NUM_PORTS-1:0]                      quiet_r;
 
   // READY stays low through reset and rises on the first edge after it
   always_ff @(posedge i_clk) begin
@@ -204,14 +208,14 @@ module sal_ingress
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    assign o_w_ready[port] = w_skid_ready[port] && i_enable;
+    assign o_w_ready[port] = w_skid_ready[port] && i_enable && !quiet_r[port];
 
     sal_skid_buffer #(
         .T(sal_w_t)
     ) u_w_skid (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_w_valid[port] && i_enable),
+        .i_valid(i_w_valid[port] && i_enable && !quiet_r[port]),
         .o_ready(w_skid_ready[port]),
         .i_data (i_w[port]),
         .o_valid(w_head_valid[port]),
@@ -246,7 +250,8 @@ module sal_ingress
   // not follow VALID of the other channel in the same cycle (AXI A3.1.1).
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      port_open[port] = active_r && i_enable && !slot_valid_r[port] && !hold_valid_r[port];
+      port_open[port] = active_r && i_enable && !slot_valid_r[port] && !hold_valid_r[port] &&
+                        !quiet_r[port];
     end
   end
 
@@ -582,16 +587,32 @@ module sal_ingress
   // Port idle
   // ==========================================================================
 
-  // A handshake in this cycle counts as busy, so a drain cannot end on the
-  // edge that brings in a late writeback.
+  // A draining cluster port reports idle only in a quiet cycle, in which its
+  // AR, AW and W READY are held low. The report then comes from flops and
+  // still no handshake can land in the cycle in which the drain ends. A quiet
+  // cycle follows each cycle in which the port was empty and took nothing, so
+  // READY is low at most every other cycle during phase one.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      o_port_idle[port] = !slot_valid_r[port] && !hold_valid_r[port] && !push[port] &&
-          !w_head_valid[port] && !(i_w_valid[port] && o_w_ready[port]) &&
+      port_empty[port] = !slot_valid_r[port] && !hold_valid_r[port] && !w_head_valid[port] &&
           w_job_count[port] == '0 && !port_in_admit[port] &&
           !(mbd_valid_r && mbd_r.port == PORT_WIDTH'(port));
+      draining[port] = 1'b0;
+    end
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      draining[cluster] = !i_coherence_enable[cluster] && i_in_domain[cluster];
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= '0;
+    end else begin
+      quiet_r <= draining & ~quiet_r & port_empty & ~push & ~(i_w_valid & o_w_ready);
+    end
+  end
+
+  assign o_port_idle = quiet_r & port_empty;
 
   // ==========================================================================
   // Error report

@@ -63,18 +63,18 @@ module sal_tracker_ack
     sal_tracker_b_t load_entry;
 
     assign tracker_load[port] = i_pick_valid && 32'(i_pick_port) == port;
-    assign mbd_load[port]     = i_mbd_b_valid[port] && o_port_free[port] && !tracker_load[port];
+    assign mbd_load[port]     = i_mbd_b_valid[port] && o_port_free[port];
 
     always_comb begin
-      if (tracker_load[port]) begin
-        load_entry.b            = i_pick_b;
-        load_entry.from_tracker = 1'b1;
-        load_entry.tracker      = i_pick_tracker;
-      end else begin
+      if (i_mbd_b_valid[port]) begin
         load_entry.b.id         = i_mbd_b[port].id;
         load_entry.b.resp       = i_mbd_b[port].resp;
         load_entry.from_tracker = 1'b0;
         load_entry.tracker      = '0;
+      end else begin
+        load_entry.b            = i_pick_b;
+        load_entry.from_tracker = 1'b1;
+        load_entry.tracker      = i_pick_tracker;
       end
     end
 
@@ -97,7 +97,7 @@ module sal_tracker_ack
     assign o_b_sent_tracker[port] = b_out[port].tracker;
   end
 
-  assign o_mbd_b_ready = o_port_free & ~tracker_load;
+  assign o_mbd_b_ready = o_port_free;
 
   // ==========================================================================
   // Acknowledge order per cluster
@@ -228,6 +228,10 @@ module sal_tracker_ack
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(tracker_load[port] && !o_port_free[port]))
     else $error("sal_tracker_ack: B loaded into a full buffer on port %0d", port);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(tracker_load[port] && i_mbd_b_valid[port]))
+    else $error("sal_tracker_ack: tracker B and sal_mbd B loaded together on port %0d", port);
   end
 `endif
 

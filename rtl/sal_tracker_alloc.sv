@@ -49,6 +49,7 @@ module sal_tracker_alloc
     input  sal_tracker_info_t [NUM_TRACKERS-1:0] i_info,
     input  logic              [NUM_TRACKERS-1:0] i_release,
     input  logic              [NUM_TRACKERS-1:0] i_free,
+    input  logic              [NUM_TRACKERS-1:0] i_claim_next,
     output logic                                 o_claim_budget,
 
     // Counts for the ingress
@@ -97,7 +98,9 @@ module sal_tracker_alloc
   logic [NUM_TRACKERS-1:0] valid_vector;
   logic [NUM_TRACKERS-1:0] writeback_vector;
   logic [NUM_TRACKERS-1:0] claim_vector;
-  logic [ TRACKER_WIDTH:0] claim_count;
+  logic [ TRACKER_WIDTH:0] claim_count_r;
+  logic [ TRACKER_WIDTH:0] claim_count_nxt;
+  logic [ TRACKER_WIDTH:0] free_count_nxt;
 
   always_comb begin
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
@@ -110,16 +113,19 @@ module sal_tracker_alloc
   assign victims_now         = 2'(i_victim_valid[0]) + 2'(i_victim_valid[1]);
   assign frees_now           = (TRACKER_WIDTH + 1)'($countones(i_free));
   assign writeback_frees_now = (TRACKER_WIDTH + 1)'($countones(i_free & writeback_vector));
-  assign claim_count         = (TRACKER_WIDTH + 1)'($countones(claim_vector));
+  assign claim_count_nxt     = (TRACKER_WIDTH + 1)'($countones(i_claim_next));
+  assign free_count_nxt      = free_count_r + frees_now - (TRACKER_WIDTH + 1)'(admit_fire) -
+                               (TRACKER_WIDTH + 1)'(victims_now);
   assign admit_writeback     = i_admit_writeback && !i_admit_failed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_count_r      <= (TRACKER_WIDTH + 1)'(NUM_TRACKERS);
       writeback_count_r <= '0;
+      claim_count_r     <= '0;
     end else begin
-      free_count_r      <= free_count_r + frees_now - (TRACKER_WIDTH + 1)'(admit_fire) -
-                           (TRACKER_WIDTH + 1)'(victims_now);
+      free_count_r      <= free_count_nxt;
+      claim_count_r     <= claim_count_nxt;
       writeback_count_r <= writeback_count_r + (TRACKER_WIDTH + 1)'(admit_fire && admit_writeback) -
                            writeback_frees_now;
     end
@@ -137,20 +143,35 @@ module sal_tracker_alloc
   logic   [NUM_BANKS-1:0] grant_r;
   logic   [NUM_BANKS-1:0] grant_response_r;
   logic   [NUM_BANKS-1:0] grant_nxt;
-  count_t                 reserved;
-  count_t                 available;
+  count_t                 available_base;
+  logic   [          1:0] grants_next;
   count_t                 free_after;
   count_t                 grant_budget     [NUM_BANKS];
+  logic                   budget_ok_r;
+  logic                   admit_budget_ok_r;
 
-  assign reserved  = count_t'(grant_r[0]) + count_t'(grant_r[1]) +
-                     count_t'(grant_response_r[0]) + count_t'(grant_response_r[1]);
-  assign available = count_t'(free_count_r) - reserved - count_t'(claim_count);
+  // The trackers left over after grants and claims are computed for the next
+  // cycle, so that admission and claims see them straight from flops. The
+  // grants of this cycle come last and only choose among compares.
+  assign available_base = count_t'(free_count_nxt) - count_t'(claim_count_nxt) -
+                          count_t'(grant_r[0]) - count_t'(grant_r[1]);
+  assign grants_next    = 2'(grant_nxt[0]) + 2'(grant_nxt[1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      budget_ok_r       <= 1'b1;
+      admit_budget_ok_r <= 1'b1;
+    end else begin
+      budget_ok_r       <= available_base >= count_t'(grants_next);
+      admit_budget_ok_r <= available_base >= count_t'(grants_next) + 1;
+    end
+  end
 
   // A claimant may repeat its op once a tracker is left over for it
-  assign o_claim_budget = available >= 0;
+  assign o_claim_budget = budget_ok_r;
 
   assign free_after = count_t'(free_count_r) - count_t'(victims_now) - count_t'(admit_fire) -
-                      count_t'(grant_r[0]) - count_t'(grant_r[1]) - count_t'(claim_count);
+                      count_t'(grant_r[0]) - count_t'(grant_r[1]) - count_t'(claim_count_r);
 
   logic grant_first;
   logic grant_second;
@@ -188,25 +209,33 @@ module sal_tracker_alloc
   logic [NUM_TRACKERS-1:0] pick_low;
   logic [NUM_TRACKERS-1:0] pick_high;
   logic [NUM_TRACKERS-1:0] pick_second;
-  logic [NUM_TRACKERS-1:0] admit_pick;
 
   assign free_vector = ~valid_vector;
   assign pick_low    = lowest(free_vector);
   assign pick_high   = highest(free_vector);
   assign pick_second = lowest(free_vector & ~pick_low);
 
+  // The picks are encoded before the victims choose among them, which keeps
+  // the victim inputs to one mux ahead of the admission tracker output.
+  logic [TRACKER_WIDTH-1:0] low_index;
+  logic [TRACKER_WIDTH-1:0] high_index;
+  logic [TRACKER_WIDTH-1:0] second_index;
+
+  assign low_index    = encode(pick_low);
+  assign high_index   = encode(pick_high);
+  assign second_index = encode(pick_second);
+
   always_comb begin
     unique case (i_victim_valid)
-      2'b00:   admit_pick = pick_low;
-      2'b01:   admit_pick = pick_high;
-      2'b10:   admit_pick = pick_low;
-      default: admit_pick = pick_second;
+      2'b00:   o_admit_tracker = low_index;
+      2'b01:   o_admit_tracker = high_index;
+      2'b10:   o_admit_tracker = low_index;
+      default: o_admit_tracker = second_index;
     endcase
   end
 
-  assign o_victim_tracker[0] = encode(pick_low);
-  assign o_victim_tracker[1] = encode(pick_high);
-  assign o_admit_tracker     = encode(admit_pick);
+  assign o_victim_tracker[0] = low_index;
+  assign o_victim_tracker[1] = high_index;
 
   // ==========================================================================
   // Admission CAM
@@ -245,7 +274,19 @@ module sal_tracker_alloc
   assign tail_index = encode(tail_match);
   assign id_found   = id_match != '0;
   assign id_index   = encode(id_match);
-  assign line_full  = admit_io && !i_admit_failed && $countones(port_line_match) >= IO_LINE_LIMIT;
+  // Limits of one and two are written out, because a population count ahead
+  // of the compare lies on the admission READY path
+  logic line_share_full;
+
+  if (IO_LINE_LIMIT <= 1) begin : g_limit_one
+    assign line_share_full = port_line_match != '0;
+  end else if (IO_LINE_LIMIT == 2) begin : g_limit_two
+    assign line_share_full = (port_line_match & (port_line_match - 1'b1)) != '0;
+  end else begin : g_limit_count
+    assign line_share_full = $countones(port_line_match) >= IO_LINE_LIMIT;
+  end
+
+  assign line_full = admit_io && !i_admit_failed && line_share_full;
 
   // ==========================================================================
   // Admission decision
@@ -274,7 +315,7 @@ module sal_tracker_alloc
                                         int'(free_count_r) > NUM_RESERVED;
 
   assign o_admit_ready = i_admit_valid && !line_full && !victim_line_busy && class_fits &&
-                         available >= 1;
+                         admit_budget_ok_r;
   assign o_admit_line_full = i_admit_valid && line_full;
   assign admit_fire = o_admit_ready;
 
@@ -291,9 +332,12 @@ module sal_tracker_alloc
 
   // A refused request is woken when the tracker that filled its port's share
   // of the line releases it. Waking on any release of the port would let it
-  // retry and take the admission slot again for nothing.
+  // retry and take the admission slot again for nothing. The wake leaves
+  // through a register because a release depends on inputs of this cycle.
   logic [NUM_PORTS-1:0]                    hold_valid_r;
   logic [NUM_PORTS-1:0][TRACKER_WIDTH-1:0] hold_tracker_r;
+  logic [NUM_PORTS-1:0]                    wake;
+  logic [NUM_PORTS-1:0]                    wake_r;
   logic                                    refuse;
   logic                                    refuse_wake;
 
@@ -302,9 +346,9 @@ module sal_tracker_alloc
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      o_port_release[port] = hold_valid_r[port] && i_release[hold_tracker_r[port][INDEX_WIDTH-1:0]];
+      wake[port] = hold_valid_r[port] && i_release[hold_tracker_r[port][INDEX_WIDTH-1:0]];
       if (refuse && refuse_wake && i_admit_port == PORT_WIDTH'(port)) begin
-        o_port_release[port] = 1'b1;
+        wake[port] = 1'b1;
       end
     end
   end
@@ -312,16 +356,20 @@ module sal_tracker_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_valid_r <= '0;
+      wake_r       <= '0;
     end else begin
+      wake_r <= wake;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (refuse && i_admit_port == PORT_WIDTH'(port)) begin
           hold_valid_r[port] <= !refuse_wake;
-        end else if (o_port_release[port]) begin
+        end else if (wake[port]) begin
           hold_valid_r[port] <= 1'b0;
         end
       end
     end
   end
+
+  assign o_port_release = wake_r;
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -360,6 +408,27 @@ module sal_tracker_alloc
                              i_view[hold_tracker_r[port][INDEX_WIDTH-1:0]].in_queue)
     else $error("sal_tracker_alloc: port %0d held by a tracker that left its line", port);
   end
+
+  // Budgets taken from flops against the counts they stand for
+  count_t available_check;
+
+  assign available_check = count_t'(free_count_r) - count_t'(claim_count_r) -
+                           count_t'(grant_r[0]) - count_t'(grant_r[1]) -
+                           count_t'(grant_response_r[0]) - count_t'(grant_response_r[1]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim_count_r == (TRACKER_WIDTH + 1)'($countones(
+      claim_vector
+  )))
+  else $error("sal_tracker_alloc: claim count disagrees with claimants");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    budget_ok_r == (available_check >= 0) && admit_budget_ok_r == (available_check >= 1))
+  else $error("sal_tracker_alloc: registered budget disagrees with the tracker counts");
+
+  // A held port is woken once, in the cycle after its tracker lets go
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wake_r & hold_valid_r) == '0)
+  else $error("sal_tracker_alloc: port woken while still held");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_admit_ready && o_admit_line_full))
   else $error("sal_tracker_alloc: admission both accepted and refused");

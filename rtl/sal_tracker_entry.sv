@@ -95,6 +95,7 @@ module sal_tracker_entry
     output sal_b_t                                 o_b,
     output logic                                   o_release,
     output logic                                   o_free,
+    output logic                                   o_claim_next,
     output logic                                   o_final,
     output logic                                   o_ack_wait,
     output logic              [SEQUENCE_WIDTH-1:0] o_ack_sequence,
@@ -876,8 +877,9 @@ module sal_tracker_entry
                              (write_need_r || (write_launched_r && !write_posted_r));
   end
 
-  assign o_info = info_r;
-  assign o_prev = prev_r;
+  assign o_info       = info_r;
+  assign o_prev       = prev_r;
+  assign o_claim_next = claim_nxt;
 
   // ==========================================================================
   // Assertions

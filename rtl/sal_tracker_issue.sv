@@ -47,6 +47,8 @@ module sal_tracker_issue
     input  logic             [NUM_BANKS-1:0] i_sf_request_ready,
     output sal_sf_request_t  [NUM_BANKS-1:0] o_sf_request,
     output logic             [NUM_BANKS-1:0] o_sf_cancel,
+    input  logic             [NUM_BANKS-1:0] i_sf_lookup_valid,
+    input  logic             [NUM_BANKS-1:0][TRACKER_WIDTH-1:0] i_sf_lookup_tracker,
     input  logic             [NUM_BANKS-1:0] i_sf_response_valid,
     input  sal_sf_response_t [NUM_BANKS-1:0] i_sf_response,
 
@@ -220,15 +222,43 @@ module sal_tracker_issue
   logic              [NUM_BANKS-1:0] mem_out_valid_r;
   sal_mem_request_t  [NUM_BANKS-1:0] mem_out_r;
 
+  // A bank answers exactly two cycles after its lookup, so the request fields
+  // of the answered tracker are selected a cycle ahead from the lookup. The
+  // tracker of a speculative op is allocated by then.
+  logic              [NUM_BANKS-1:0]                    lookup_valid_r;
+  logic              [NUM_BANKS-1:0][TRACKER_WIDTH-1:0] lookup_tracker_r;
+  sal_tracker_info_t [NUM_BANKS-1:0]                    lookup_info;
+  logic              [NUM_BANKS-1:0]                    response_due_r;
+  logic              [NUM_BANKS-1:0][TRACKER_WIDTH-1:0] response_tracker_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= '0;
+      response_due_r <= '0;
+    end else begin
+      lookup_valid_r <= i_sf_lookup_valid;
+      response_due_r <= lookup_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_tracker_r   <= i_sf_lookup_tracker;
+    response_tracker_r <= lookup_tracker_r;
+  end
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      response_info[bank] = '0;
+      lookup_info[bank] = '0;
       for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-        response_info[bank] = response_info[bank] | (
+        lookup_info[bank] = lookup_info[bank] | (
             i_info[entry] & {$bits(sal_tracker_info_t) {
-                             i_sf_response[bank].tracker[INDEX_WIDTH-1:0] == INDEX_WIDTH'(entry)}});
+                             lookup_tracker_r[bank][INDEX_WIDTH-1:0] == INDEX_WIDTH'(entry)}});
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    response_info <= lookup_info;
   end
 
   always_comb begin
@@ -262,7 +292,7 @@ module sal_tracker_issue
     end
     fast_job_take[0] = fast_job_offer[0] && !snoop_out_valid_r &&
                        (fast_job[0].targets & ~i_snoop_room) == '0;
-    fast_job_take[1] = fast_job_offer[1] && !fast_job_take[0] && !snoop_out_valid_r &&
+    fast_job_take[1] = fast_job_offer[1] && !fast_job_offer[0] && !snoop_out_valid_r &&
                        (fast_job[1].targets & ~i_snoop_room) == '0;
   end
 
@@ -271,7 +301,9 @@ module sal_tracker_issue
   // ==========================================================================
 
   // The engine takes every job offered. A picked job had room for two in each
-  // target, so it still has room when it is offered in the next cycle.
+  // target, so it still has room when it is offered in the next cycle. Bank 1
+  // takes the fast path only when bank 0 offers no job, so that snoop room
+  // selects no payload.
   logic snoop_scheduled_accept;
   logic snoop_load;
 
@@ -280,7 +312,7 @@ module sal_tracker_issue
 
   assign o_snoop_job_valid = snoop_out_valid_r || fast_job_take != '0;
   assign o_snoop_job            = snoop_out_valid_r ? snoop_out_r :
-                                  fast_job_take[0]  ? fast_job[0] : fast_job[1];
+                                  fast_job_offer[0] ? fast_job[0] : fast_job[1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -408,6 +440,12 @@ module sal_tracker_issue
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_request_valid[bank] |-> o_mem_request[bank].line[0] == 1'(bank))
     else $error("sal_tracker_issue: memory request on the wrong port");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sf_response_valid[bank] |-> response_due_r[bank] &&
+                                    i_sf_response[bank].tracker == response_tracker_r[bank])
+    else $error("sal_tracker_issue: filter response on bank %0d not two cycles after its lookup",
+                bank);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sf_cancel[bank] |-> $past(
         o_sf_request_valid[bank] && i_sf_request_ready[bank]

@@ -122,6 +122,7 @@ module sal_tracker_table
   logic              [NUM_TRACKERS-1:0]                     b_ready;
   logic              [NUM_TRACKERS-1:0]                     release_vector;
   logic              [NUM_TRACKERS-1:0]                     free_vector;
+  logic              [NUM_TRACKERS-1:0]                     claim_next;
   logic              [NUM_TRACKERS-1:0]                     final_vector;
   logic              [NUM_TRACKERS-1:0]                     stream_error;
   logic              [NUM_TRACKERS-1:0]                     started_vector;
@@ -209,6 +210,7 @@ module sal_tracker_table
       .i_info               (info),
       .i_release            (release_vector),
       .i_free               (free_vector),
+      .i_claim_next         (claim_next),
       .o_claim_budget       (claim_budget),
       .o_free_count         (o_free_count),
       .o_writeback_count    (o_writeback_count)
@@ -291,7 +293,19 @@ module sal_tracker_table
       .o_head_tracker  (head_tracker)
   );
 
-  assign o_victim_placed = placed;
+  // The filter reopens the set a cycle after placement, which keeps the
+  // release and head search off its input
+  logic [NUM_BANKS-1:0] placed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      placed_r <= '0;
+    end else begin
+      placed_r <= placed;
+    end
+  end
+
+  assign o_victim_placed = placed_r;
 
   // ==========================================================================
   // Schedulers
@@ -366,8 +380,7 @@ module sal_tracker_table
                              (reserve_owner_r[entry] || (entry_job[entry].targets & reserved_r) == '0);
       stream_request[entry] = stream_ready[entry] && (i_stream_room & port_select[entry]) != '0 &&
                               (final_vector[entry] || (port_ready_r & port_select[entry]) == '0);
-      b_request[entry] = b_ready[entry] &&
-                         (b_port_free & ~i_mbd_b_valid & port_select[entry]) != '0;
+      b_request[entry] = b_ready[entry] && (b_port_free & port_select[entry]) != '0;
     end
   end
 
@@ -506,6 +519,8 @@ module sal_tracker_table
       .i_sf_request_ready  (i_sf_request_ready),
       .o_sf_request        (o_sf_request),
       .o_sf_cancel         (o_sf_cancel),
+      .i_sf_lookup_valid   (i_sf_lookup_valid),
+      .i_sf_lookup_tracker (i_sf_lookup_tracker),
       .i_sf_response_valid (i_sf_response_valid),
       .i_sf_response       (i_sf_response),
       .o_snoop_job_valid   (o_snoop_job_valid),
@@ -534,8 +549,10 @@ module sal_tracker_table
   // Line clears
   // ==========================================================================
 
-  // Admissions clear their line at once because W data may follow in the next
-  // cycle. Victims get no data before their snoops, so their clears wait.
+  // Admissions clear their line in the next cycle, which is also the first
+  // cycle in which W data can reach the buffer, and the buffer applies a
+  // clear ahead of a write in the same cycle. Victims get no data before
+  // their snoops, so their clears take the cycles without an admission.
   logic [ NUM_TRACKERS-1:0] clear_lowest;
   logic [TRACKER_WIDTH-1:0] clear_index;
   logic                     victim_clear;
@@ -551,9 +568,25 @@ module sal_tracker_table
     end
   end
 
-  assign victim_clear         = !admit_fire && clear_ready != '0;
-  assign o_line_clear_valid   = admit_fire || victim_clear;
-  assign o_line_clear_tracker = admit_fire ? o_admit_tracker : clear_index;
+  assign victim_clear = !admit_fire && clear_ready != '0;
+
+  logic                     line_clear_valid_r;
+  logic [TRACKER_WIDTH-1:0] line_clear_tracker_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_clear_valid_r <= 1'b0;
+    end else begin
+      line_clear_valid_r <= admit_fire || victim_clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    line_clear_tracker_r <= admit_fire ? o_admit_tracker : clear_index;
+  end
+
+  assign o_line_clear_valid   = line_clear_valid_r;
+  assign o_line_clear_tracker = line_clear_tracker_r;
 
   // ==========================================================================
   // R streams
@@ -626,6 +659,20 @@ module sal_tracker_table
     end
   end
 
+  // A B of sal_mbd takes its port ahead of the tracker picked for it, which
+  // then stays queued. The pick does not look at sal_mbd, so that the READY
+  // returned to sal_mbd comes from the buffer alone.
+  logic b_pick_taken;
+
+  always_comb begin
+    b_pick_taken = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_mbd_b_valid[port] && b_pick_port == PORT_WIDTH'(port)) begin
+        b_pick_taken = 1'b0;
+      end
+    end
+  end
+
   sal_tracker_ack #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .NUM_PORTS   (NUM_PORTS),
@@ -633,7 +680,7 @@ module sal_tracker_table
   ) u_ack (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_pick_valid     (b_pick_valid),
+      .i_pick_valid     (b_pick_valid && b_pick_taken),
       .i_pick_port      (b_pick_port),
       .i_pick_tracker   (b_pick),
       .i_pick_b         (b_pick_response),
@@ -859,7 +906,7 @@ module sal_tracker_table
     assign snoop_done_entry   = i_snoop_done_valid && i_snoop_done.tracker == SELF;
     assign stream_pick_entry  = stream_load && pick_grant[PICK_STREAM][entry];
     assign stream_issue_entry = stream_accept && stream_out_r.tracker == SELF;
-    assign b_pick_entry       = pick_grant[PICK_B][entry];
+    assign b_pick_entry       = pick_grant[PICK_B][entry] && b_pick_taken;
 
     // Port and cluster events
     always_comb begin
@@ -986,6 +1033,7 @@ module sal_tracker_table
         .o_b                     (entry_b[entry]),
         .o_release               (release_vector[entry]),
         .o_free                  (free_vector[entry]),
+        .o_claim_next            (claim_next[entry]),
         .o_final                 (final_vector[entry]),
         .o_ack_wait              (ack_wait[entry]),
         .o_ack_sequence          (ack_order[entry]),

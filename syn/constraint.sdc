@@ -29,9 +29,45 @@ set input_min       [expr {$output_hold - $skew_reserve}]
 
 # Connections whose driver keeps another share than the default. Each row
 # gives the driving unit and port, the driver's share in ps and every port
-# that receives it, so both ends of a connection are set from one row.
-set budget_table {
-}
+# that receives it, so both ends of a connection are set from one row. Rows
+# are only given to ports driven from a flop or through a few gates on flops,
+# and the receiver spends the time gained on an answer in the same cycle.
+set budget_table {}
+
+# Admission register of the ingress, which the tracker table answers with its
+# line CAM and tracker pick in the same cycle
+lappend budget_table sal_ingress o_admit_valid 150 {sal_tracker_table i_admit_valid}
+lappend budget_table sal_ingress o_admit       150 {sal_tracker_table i_admit}
+
+# Clear-done is the AND of the two banks' clear flags and gates every
+# requester READY
+lappend budget_table sal_snoop_filter o_clear_done 200 \
+  {sal_ingress i_enable sal_snoop_engine i_enable}
+
+# Filter READY is two flops and gates the speculative filter op of an
+# admission
+lappend budget_table sal_snoop_filter o_request_ready 200 {sal_tracker_table i_sf_request_ready}
+
+# Filter responses and victims leave the bank from flops, and the tracker
+# table turns a response into a snoop job or a memory read in the same cycle
+# to keep the hit and miss latencies
+lappend budget_table sal_snoop_filter o_response_valid 150 {sal_tracker_table i_sf_response_valid}
+lappend budget_table sal_snoop_filter o_response       150 {sal_tracker_table i_sf_response}
+lappend budget_table sal_snoop_filter o_victim_valid   150 {sal_tracker_table i_victim_valid}
+lappend budget_table sal_snoop_filter o_victim         150 {sal_tracker_table i_victim}
+
+# Snoop queue room is a compare of each queue count, which gates the snoop
+# job taken from a filter response
+lappend budget_table sal_snoop_engine o_job_room   250 {sal_tracker_table i_snoop_room}
+lappend budget_table sal_snoop_engine o_job_room_2 250 {sal_tracker_table i_snoop_room_2}
+
+# Snoop data pending is the OR of each tracker's per-cluster flags, and it
+# holds a tracker's release and free
+lappend budget_table sal_snoop_engine o_data_pending 200 {sal_tracker_table i_snoop_data_pending}
+
+# Memory queue READY is the OR of its free slots, which gates the read taken
+# from a filter response
+lappend budget_table sal_mem_port o_request_ready 200 {sal_tracker_table i_mem_request_ready}
 
 # ============================================================================
 # Clock

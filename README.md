@@ -208,9 +208,24 @@ default split. The table below gives the budget.
 A receiver's input min delay is the driver's guaranteed 60 ps less the skew
 reserve, so the receiver is hold-fixed for the earliest arrival. The SDC has
 a table for connections whose driver keeps another share, and it sets both
-ends of such a connection from one row. The table is empty at present. A
-path from an input port straight to an output port of one unit gets no time
-under this split and must be registered in the RTL. A unit passes when every net is routed,
+ends of such a connection from one row. A row is given only to a port that
+is driven from a flop or through a few gates on flops, and the receiver
+spends the time gained on an answer in the same cycle. The table below lists
+the rows.
+
+| Driver | Port | Driver's share | Receivers |
+|---|---|---|---|
+| sal_ingress | `o_admit_valid`, `o_admit` | 150 ps | sal_tracker_table |
+| sal_snoop_filter | `o_response_valid`, `o_response`, `o_victim_valid`, `o_victim` | 150 ps | sal_tracker_table |
+| sal_snoop_filter | `o_request_ready` | 200 ps | sal_tracker_table |
+| sal_snoop_filter | `o_clear_done` | 200 ps | sal_ingress, sal_snoop_engine |
+| sal_snoop_engine | `o_job_room`, `o_job_room_2` | 250 ps | sal_tracker_table |
+| sal_snoop_engine | `o_data_pending` | 200 ps | sal_tracker_table |
+| sal_mem_port | `o_request_ready` | 200 ps | sal_tracker_table |
+
+A path from an input port straight to an output port of one unit gets time
+only when its input has a row, and then only what the row leaves after the
+reserve. Every other such path must be registered in the RTL. A unit passes when every net is routed,
 detailed routing leaves no DRC violation and the worst setup and hold slack is
 not negative at the WC and at the BC corner. `make pnr UNIT=<module>` runs one
 unit, and `make pnr` runs them all in turn.
