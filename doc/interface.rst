@@ -1504,7 +1504,10 @@ limit, I/O requests could fill all normal trackers on one hot line.
 address register at the ingress. AR and AW READY of a port are driven from
 registers only. Both are high while the port holds no request, and both stay
 low from a handshake until every request taken in it has been admitted or
-passed to the barrier and DVM unit. A refused request is admitted like any
+passed to the barrier and DVM unit. The one exception is a cluster port in
+phase one of a drain (section 10.3). After each cycle in which such a port
+held nothing and took nothing, its AR, AW and W READY are low for one cycle,
+and phase one can end only in such a cycle. A refused request is admitted like any
 other and takes a tracker for its error response, so it releases the port too.
 When an AR and an AW are handshaken in the same cycle, the AR enters the
 address register and the AW waits in a second register (the hold register)
