@@ -65,7 +65,7 @@ module sal_mem_port
   localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
   localparam int REQUEST_SLOTS = 4;
   localparam int WRITE_JOBS = 4;
-  localparam int W_DEPTH = 3;
+  localparam int W_DEPTH = 4;
   localparam int W_COUNT_WIDTH = $clog2(W_DEPTH + 1);
   localparam int AW_AHEAD_WIDTH = $clog2(WRITE_JOBS + 2);
 
@@ -233,7 +233,7 @@ module sal_mem_port
   // Read ID table and fills
   // ==========================================================================
 
-  // RREADY and BREADY stay low through reset and rise on the first edge after
+  // BREADY stays low through reset and rises on the first edge after
   logic active_r;
 
   always_ff @(posedge i_clk) begin
@@ -254,22 +254,19 @@ module sal_mem_port
   logic                                            fill_taken;
   logic       [     READ_IDS-1:0]                  read_retire;
 
-  // One register stage, so RREADY follows the line buffer's fill grant
-  assign o_r_ready = active_r && (!r_head_valid || i_fill_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_head_valid <= 1'b0;
-    end else if (o_r_ready) begin
-      r_head_valid <= i_r_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_r_ready && i_r_valid) begin
-      r_head <= i_r;
-    end
-  end
+  // RREADY comes from the skid register alone, never from the fill grant
+  sal_skid_buffer #(
+      .T(sal_mem_r_t)
+  ) u_r_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_r_valid),
+      .o_ready(o_r_ready),
+      .i_data (i_r),
+      .o_valid(r_head_valid),
+      .i_ready(i_fill_ready),
+      .o_data (r_head)
+  );
 
   assign r_id           = r_head.id[READ_ID_WIDTH-1:0];
   assign r_error        = r_head.resp != RESP_OKAY && r_head.resp != RESP_EXOKAY;
@@ -410,12 +407,12 @@ module sal_mem_port
   assign w_entry.strb = i_drain_data.strb;
   assign w_entry.last = tag_last;
 
-  // A beat that finds the FIFO empty is offered on W in the cycle it
-  // arrives and is kept only if W does not take it. Three entries then cover
-  // the two-cycle line buffer read at one beat per cycle.
-  assign o_w    = w_head_valid ? w_head : w_entry;
-  assign w_pop  = w_head_valid && w_taken;
-  assign w_push = i_drain_data_valid && !(!w_head_valid && w_taken);
+  // W is driven from the FIFO alone, so a drained beat waits one cycle
+  // there. Four entries cover the two-cycle line buffer read and that cycle
+  // at one beat per cycle.
+  assign o_w    = w_head;
+  assign w_pop  = w_taken;
+  assign w_push = i_drain_data_valid;
 
   sal_fifo #(
       .T    (sal_mem_w_t),
@@ -444,7 +441,7 @@ module sal_mem_port
   logic                      write_posted;
 
   assign aw_taken     = o_aw_valid && i_aw_ready;
-  assign o_w_valid    = w_head_valid || i_drain_data_valid;
+  assign o_w_valid    = w_head_valid;
   assign w_taken      = o_w_valid && i_w_ready;
   assign w_last_taken = w_taken && o_w.last;
   assign aw_done      = aw_taken || aw_ahead_r != '0;
