@@ -33,6 +33,15 @@ set input_min       [expr {$output_hold - $skew_reserve}]
 set budget_table {
 }
 
+# The domain mask leaves sal_regs straight from in_domain_r, and the free-way
+# pick of the snoop filter needs more than the default share behind it
+lappend budget_table sal_regs o_in_domain 350 {
+  sal_tracker_table i_in_domain
+  sal_snoop_filter  i_in_domain
+  sal_snoop_engine  i_in_domain
+  sal_mbd           i_in_domain
+}
+
 # ============================================================================
 # Clock
 # ============================================================================
