@@ -174,19 +174,21 @@ module sal_snoop_engine
   logic          [NUM_CLUSTERS-1:0] unexpected_cd;
   logic          [NUM_CLUSTERS-1:0] snoop_error;
 
-  // CR is always taken once the filter clear ends, from a drained cluster too
-  logic                             active_r;
+  // CR is always taken once the filter clear ends, from a drained cluster too.
+  // The clear status is registered here so that no input reaches CR or CD
+  // READY, which delays those READY signals by one cycle after the clear.
+  logic                             enable_r;
   logic          [NUM_CLUSTERS-1:0] cr_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= 1'b0;
+      enable_r <= 1'b0;
     end else begin
-      active_r <= 1'b1;
+      enable_r <= i_enable;
     end
   end
 
-  assign o_cr_ready = {NUM_CLUSTERS{active_r && i_enable}};
+  assign o_cr_ready = {NUM_CLUSTERS{enable_r}};
   assign cr_taken   = i_cr_valid & o_cr_ready;
 
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster
@@ -364,7 +366,7 @@ module sal_snoop_engine
     ) u_cd_buffer (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_cd_valid[cluster] && i_enable),
+        .i_valid(i_cd_valid[cluster] && enable_r),
         .o_ready(cd_buffer_ready),
         .i_data (i_cd[cluster]),
         .o_valid(cd_valid),
@@ -372,7 +374,7 @@ module sal_snoop_engine
         .o_data (cd_beat)
     );
 
-    assign o_cd_ready[cluster] = cd_buffer_ready && i_enable;
+    assign o_cd_ready[cluster] = cd_buffer_ready && enable_r;
     assign cd_matched = cd_valid && data_valid;
     assign cd_pop = cd_valid && (!data_valid || !data_head.write || i_data_ready[cluster]);
     assign cd_last_pop = cd_matched && cd_pop && cd_beat.last;
@@ -721,13 +723,24 @@ module sal_snoop_engine
   assign o_dvm_done.snoop      = dvm_snoop_r[dvm_head_r];
   assign o_dvm_done.error_seen = dvm_error_r[dvm_head_r];
 
-  // The CR to a DVM Complete ends the originator's Sync at once. Waiting for
-  // the in-order done would let a slow older DVM job hold the Sync open after
-  // the cluster may already have sent its next one.
+  // The CR to a DVM Complete ends the originator's Sync without waiting for
+  // the in-order done, which a slow older DVM job could hold back after the
+  // cluster may already have sent its next Sync. It is reported from a
+  // register, a cycle after the CR handshake, to keep CR off the sal_mbd path.
+  logic [NUM_CLUSTERS-1:0] dvm_complete_cr;
+
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_dvm_complete_cr
-    assign o_dvm_complete_cr[cluster] = response_valid[cluster] &&
+    assign dvm_complete_cr[cluster] = response_valid[cluster] &&
         response_entry[cluster].is_dvm &&
         dvm_snoop_r[DVM_SLOT_BITS'(response_entry[cluster].id)] == SNP_DVM_COMPLETE;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_dvm_complete_cr <= '0;
+    end else begin
+      o_dvm_complete_cr <= dvm_complete_cr;
+    end
   end
 
   // ==========================================================================
