@@ -66,6 +66,7 @@ module sal_data_buffer
   // Readers: R streams, then drains
   localparam int DRAIN_BASE = NUM_PORTS;
   localparam int NUM_READERS = NUM_PORTS + NUM_DRAINS;
+  localparam int DRAIN_DEPTH = 2;
 
   typedef logic [STRB_WIDTH-1:0] byte_mask_t;
   typedef logic [INDEX_WIDTH-1:0] index_t;
@@ -93,16 +94,66 @@ module sal_data_buffer
   logic       [NUM_TRACKERS-1:0]                 pass_dirty_r;
 
   // ==========================================================================
+  // Slot owners
+  // ==========================================================================
+
+  // Each side of a bank has one owner per cycle, and a client owns bank b
+  // one cycle after it owns bank b - 1. A client that takes one beat per
+  // cycle in increasing order therefore keeps its slots for a whole burst.
+  logic [NUM_WRITERS-1:0] write_ring_r;
+  logic [NUM_READERS-1:0] read_ring_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_ring_r <= NUM_WRITERS'(1);
+      read_ring_r  <= NUM_READERS'(1);
+    end else begin
+      write_ring_r <= {write_ring_r[NUM_WRITERS-2:0], write_ring_r[NUM_WRITERS-1]};
+      read_ring_r  <= {read_ring_r[NUM_READERS-2:0], read_ring_r[NUM_READERS-1]};
+    end
+  end
+
+  function automatic logic [NUM_WRITERS-1:0] write_owner(input int bank);
+    logic [NUM_WRITERS-1:0] owner;
+    for (int writer = 0; writer < NUM_WRITERS; writer++) begin
+      owner[writer] = write_ring_r[(writer+bank)%NUM_WRITERS];
+    end
+    return owner;
+  endfunction
+
+  function automatic logic [NUM_READERS-1:0] read_owner(input int bank);
+    logic [NUM_READERS-1:0] owner;
+    for (int reader = 0; reader < NUM_READERS; reader++) begin
+      owner[reader] = read_ring_r[(reader+bank)%NUM_READERS];
+    end
+    return owner;
+  endfunction
+
+  // ==========================================================================
   // Writer table
   // ==========================================================================
 
-  // W beats are written straight from the ingress W buffers. Data writers
-  // carry no mask, since their mask comes from the bank after arbitration.
+  // W and snoop data beats stay on their inputs until taken, so only their
+  // request is registered and the bank grant, which is their READY, comes
+  // from flops. A writer taken on a beat other than its last asks for the
+  // next bank at once, since its bursts count up. Fill beats are registered
+  // whole, because memory may interleave the beats of two reads.
   logic       [ NUM_WRITERS-1:0]                 writer_valid;
   index_t     [ NUM_WRITERS-1:0]                 writer_tracker;
   logic       [ NUM_WRITERS-1:0][BEAT_WIDTH-1:0] writer_beat;
   logic       [ NUM_WRITERS-1:0][DATA_WIDTH-1:0] writer_data;
+  logic       [ NUM_WRITERS-1:0]                 writer_last;
+  logic       [ NUM_WRITERS-1:0]                 writer_request;
+  index_t     [ NUM_WRITERS-1:0]                 writer_request_tracker;
+  logic       [ NUM_WRITERS-1:0][BEAT_WIDTH-1:0] writer_request_beat;
   logic       [ NUM_WRITERS-1:0]                 writer_granted;
+  logic       [ NUM_WRITERS-1:0]                 writer_taken;
+
+  logic       [   FILL_BASE-1:0]                 request_valid_r;
+  index_t     [   FILL_BASE-1:0]                 request_tracker_r;
+  logic       [   FILL_BASE-1:0][BEAT_WIDTH-1:0] request_beat_r;
+  logic       [   NUM_FILLS-1:0]                 fill_valid_r;
+  sal_fill_data_t [NUM_FILLS-1:0]                fill_r;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -110,24 +161,92 @@ module sal_data_buffer
       writer_tracker[port] = i_w_write[port].tracker[INDEX_WIDTH-1:0];
       writer_beat[port]    = i_w_write[port].beat;
       writer_data[port]    = i_w_write[port].data;
+      writer_last[port]    = i_w_write[port].last;
     end
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
       writer_valid[SNOOP_BASE+cluster]   = i_snoop_data_valid[cluster];
       writer_tracker[SNOOP_BASE+cluster] = i_snoop_data[cluster].tracker[INDEX_WIDTH-1:0];
       writer_beat[SNOOP_BASE+cluster]    = i_snoop_data[cluster].beat;
       writer_data[SNOOP_BASE+cluster]    = i_snoop_data[cluster].data;
+      writer_last[SNOOP_BASE+cluster]    = i_snoop_data[cluster].last;
     end
     for (int fill = 0; fill < NUM_FILLS; fill++) begin
-      writer_valid[FILL_BASE+fill]   = i_fill_valid[fill];
-      writer_tracker[FILL_BASE+fill] = i_fill[fill].tracker[INDEX_WIDTH-1:0];
-      writer_beat[FILL_BASE+fill]    = i_fill[fill].beat;
-      writer_data[FILL_BASE+fill]    = i_fill[fill].data;
+      writer_valid[FILL_BASE+fill]   = fill_valid_r[fill];
+      writer_tracker[FILL_BASE+fill] = fill_r[fill].tracker[INDEX_WIDTH-1:0];
+      writer_beat[FILL_BASE+fill]    = fill_r[fill].beat;
+      writer_data[FILL_BASE+fill]    = fill_r[fill].data;
+      writer_last[FILL_BASE+fill]    = fill_r[fill].last;
+    end
+
+    for (int writer = 0; writer < FILL_BASE; writer++) begin
+      writer_request[writer]         = request_valid_r[writer];
+      writer_request_tracker[writer] = request_tracker_r[writer];
+      writer_request_beat[writer]    = request_beat_r[writer];
+    end
+    for (int writer = FILL_BASE; writer < NUM_WRITERS; writer++) begin
+      writer_request[writer]         = writer_valid[writer];
+      writer_request_tracker[writer] = writer_tracker[writer];
+      writer_request_beat[writer]    = writer_beat[writer];
+    end
+  end
+
+  assign writer_taken = writer_granted & writer_valid;
+
+  // A client refused a slot in one cycle asks only its own slots in the
+  // next, until it is granted. A burst taken one beat per cycle then waits at
+  // most once, for its own slot, and keeps its own slots after that.
+  logic [NUM_WRITERS-1:0] writer_refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writer_refused_r <= '0;
+    end else begin
+      writer_refused_r <= writer_request & ~writer_granted;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_valid_r <= '0;
+    end else begin
+      for (int writer = 0; writer < FILL_BASE; writer++) begin
+        request_valid_r[writer] <= writer_taken[writer] ? !writer_last[writer] :
+                                                          writer_valid[writer];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int writer = 0; writer < FILL_BASE; writer++) begin
+      request_tracker_r[writer] <= writer_tracker[writer];
+      request_beat_r[writer]    <= writer_beat[writer] + BEAT_WIDTH'(writer_taken[writer]);
+    end
+  end
+
+  // Fill registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= '0;
+    end else begin
+      for (int fill = 0; fill < NUM_FILLS; fill++) begin
+        if (o_fill_ready[fill]) begin
+          fill_valid_r[fill] <= i_fill_valid[fill];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int fill = 0; fill < NUM_FILLS; fill++) begin
+      if (o_fill_ready[fill]) begin
+        fill_r[fill] <= i_fill[fill];
+      end
     end
   end
 
   assign o_w_write_ready    = writer_granted[NUM_PORTS-1:0];
   assign o_snoop_data_ready = writer_granted[SNOOP_BASE+:NUM_CLUSTERS];
-  assign o_fill_ready       = writer_granted[FILL_BASE+:NUM_FILLS];
+  assign o_fill_ready       = ~fill_valid_r | writer_granted[FILL_BASE+:NUM_FILLS];
 
   // ==========================================================================
   // Readers
@@ -142,6 +261,38 @@ module sal_data_buffer
   logic   [  NUM_PORTS-1:0][TRACKER_WIDTH-1:0] fetch_tracker;
   logic   [  NUM_PORTS-1:0][   BEAT_WIDTH-1:0] fetch_beat;
 
+  // Drain requests wait in a queue of two, so their READY is a flop and a
+  // drain still takes one beat per cycle
+  logic               [NUM_DRAINS-1:0] drain_head_valid;
+  sal_drain_request_t [NUM_DRAINS-1:0] drain_head;
+
+  for (genvar drain = 0; drain < NUM_DRAINS; drain++) begin : g_drain_queue
+    sal_fifo #(
+        .T    (sal_drain_request_t),
+        .DEPTH(DRAIN_DEPTH)
+    ) u_drain_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_drain_valid[drain]),
+        .o_ready(o_drain_ready[drain]),
+        .i_data (i_drain[drain]),
+        .o_valid(drain_head_valid[drain]),
+        .i_ready(reader_granted[DRAIN_BASE+drain]),
+        .o_data (drain_head[drain]),
+        .o_count()
+    );
+  end
+
+  logic [NUM_READERS-1:0] reader_refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reader_refused_r <= '0;
+    end else begin
+      reader_refused_r <= reader_valid & ~reader_granted;
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       reader_valid[port]   = stream_read_request[port];
@@ -149,13 +300,11 @@ module sal_data_buffer
       reader_beat[port]    = fetch_beat[port];
     end
     for (int drain = 0; drain < NUM_DRAINS; drain++) begin
-      reader_valid[DRAIN_BASE+drain]   = i_drain_valid[drain];
-      reader_tracker[DRAIN_BASE+drain] = i_drain[drain].tracker[INDEX_WIDTH-1:0];
-      reader_beat[DRAIN_BASE+drain]    = i_drain[drain].beat;
+      reader_valid[DRAIN_BASE+drain]   = drain_head_valid[drain];
+      reader_tracker[DRAIN_BASE+drain] = drain_head[drain].tracker[INDEX_WIDTH-1:0];
+      reader_beat[DRAIN_BASE+drain]    = drain_head[drain].beat;
     end
   end
-
-  assign o_drain_ready = reader_granted[DRAIN_BASE+:NUM_DRAINS];
 
   // ==========================================================================
   // Banks
@@ -184,34 +333,38 @@ module sal_data_buffer
     logic       [NUM_READERS-1:0] read_request;
     byte_mask_t                   valid_bytes;
 
-    // Write arbitration
+    // Write arbitration on registered requests
     always_comb begin
       for (int writer = 0; writer < NUM_WRITERS; writer++) begin
-        write_request[writer] = writer_valid[writer] && writer_beat[writer] == BEAT_WIDTH'(bank);
+        write_request[writer] = writer_request[writer] &&
+            writer_request_beat[writer] == BEAT_WIDTH'(bank);
       end
     end
 
-    sal_rr_arbiter #(
+    sal_data_slot_arbiter #(
         .N(NUM_WRITERS)
     ) u_write_arbiter (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_request    (write_request),
-        .i_advance    (1'b1),
+        .i_owner      (write_owner(bank)),
+        .i_borrow     (~writer_refused_r),
         .o_grant      (write_grant[bank]),
-        .o_grant_index(),
-        .o_grant_valid(bank_write_valid[bank])
+        .o_grant_valid()
     );
 
-    // Write word, with strobes from W writers and flags from data writers
+    // Write word, with strobes from W writers and flags from data writers.
+    // The tracker comes from the request, which names the same line.
     always_comb begin
+      bank_write_valid[bank]      = (write_grant[bank] & writer_valid) != '0;
       bank_write_tracker[bank]    = '0;
       bank_write_data[bank]       = '0;
       bank_write_strb[bank]       = '0;
       bank_write_error[bank]      = 1'b0;
       bank_write_pass_dirty[bank] = 1'b0;
       for (int writer = 0; writer < NUM_WRITERS; writer++) begin
-        bank_write_tracker[bank] |= write_grant[bank][writer] ? writer_tracker[writer] : '0;
+        bank_write_tracker[bank] |= write_grant[bank][writer] ?
+            writer_request_tracker[writer] : '0;
         bank_write_data[bank] |= write_grant[bank][writer] ? writer_data[writer] : '0;
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -224,7 +377,7 @@ module sal_data_buffer
             i_snoop_data[cluster].pass_dirty;
       end
       for (int fill = 0; fill < NUM_FILLS; fill++) begin
-        bank_write_error[bank] |= write_grant[bank][FILL_BASE+fill] && i_fill[fill].error;
+        bank_write_error[bank] |= write_grant[bank][FILL_BASE+fill] && fill_r[fill].error;
       end
     end
 
@@ -242,15 +395,15 @@ module sal_data_buffer
       end
     end
 
-    sal_rr_arbiter #(
+    sal_data_slot_arbiter #(
         .N(NUM_READERS)
     ) u_read_arbiter (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_request    (read_request),
-        .i_advance    (1'b1),
+        .i_owner      (read_owner(bank)),
+        .i_borrow     (~reader_refused_r),
         .o_grant      (read_grant[bank]),
-        .o_grant_index(),
         .o_grant_valid(bank_read_valid[bank])
     );
 
@@ -367,14 +520,14 @@ module sal_data_buffer
       o_write_done_valid <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        o_write_done_valid[port] <= o_w_write_ready[port] && i_w_write[port].last;
+        o_write_done_valid[port] <= writer_taken[port] && i_w_write[port].last;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (o_w_write_ready[port]) begin
+      if (writer_taken[port]) begin
         o_write_done_tracker[port] <= i_w_write[port].tracker;
       end
     end
@@ -384,30 +537,35 @@ module sal_data_buffer
   // Drains
   // ==========================================================================
 
+  // Drain data leaves straight from the bank output in the cycle after the
+  // read, two cycles after the drain request was taken at the earliest
   logic [NUM_DRAINS-1:0]                 drain_read_r;
   logic [NUM_DRAINS-1:0][BEAT_WIDTH-1:0] drain_bank_r;
   logic [NUM_DRAINS-1:0]                 drain_full_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_read_r       <= '0;
-      o_drain_data_valid <= '0;
+      drain_read_r <= '0;
     end else begin
-      drain_read_r       <= o_drain_ready;
-      o_drain_data_valid <= drain_read_r;
+      drain_read_r <= reader_granted[DRAIN_BASE+:NUM_DRAINS];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int drain = 0; drain < NUM_DRAINS; drain++) begin
-      if (o_drain_ready[drain]) begin
-        drain_bank_r[drain] <= i_drain[drain].beat;
-        drain_full_r[drain] <= i_drain[drain].full;
+      if (reader_granted[DRAIN_BASE+drain]) begin
+        drain_bank_r[drain] <= drain_head[drain].beat;
+        drain_full_r[drain] <= drain_head[drain].full;
       end
-      if (drain_read_r[drain]) begin
-        o_drain_data[drain].data <= bank_out_data[drain_bank_r[drain]];
-        o_drain_data[drain].strb <= drain_full_r[drain] ? '1 : bank_read_strb_r[drain_bank_r[drain]];
-      end
+    end
+  end
+
+  always_comb begin
+    for (int drain = 0; drain < NUM_DRAINS; drain++) begin
+      o_drain_data_valid[drain] = drain_read_r[drain];
+      o_drain_data[drain].data  = bank_read_data[drain_bank_r[drain]];
+      o_drain_data[drain].strb  = drain_full_r[drain] ? '1 :
+                                                        bank_read_strb_r[drain_bank_r[drain]];
     end
   end
 
@@ -415,37 +573,60 @@ module sal_data_buffer
   // R streams
   // ==========================================================================
 
-  logic             [NUM_PORTS-1:0]      stream_push;
-  logic             [NUM_PORTS-1:0]      stream_room;
-  logic             [NUM_PORTS-1:0][1:0] stream_pending;
-  sal_read_stream_t [NUM_PORTS-1:0]      stream_entry;
-  logic                                  table_stream_hit;
-  logic                                  mbd_stream_hit;
+  logic             [NUM_PORTS-1:0] stream_push;
+  logic             [NUM_PORTS-1:0] stream_space;
+  logic             [NUM_PORTS-1:0] stream_held;
+  sal_read_stream_t [NUM_PORTS-1:0] stream_entry;
+  logic             [NUM_PORTS-1:0] table_here;
+  logic             [NUM_PORTS-1:0] mbd_here;
+  logic             [NUM_BANKS-1:0] table_written;
+  logic                             mbd_valid_r;
+  sal_read_stream_t                 mbd_r;
+  logic                             mbd_valid_nxt;
+  logic             [PORT_WIDTH-1:0] mbd_port_nxt;
 
-  // A stream from the table wins its port over one from sal_mbd
+  // The table picks a stream only for a port with room, so its stream is
+  // always taken. A sal_mbd stream is registered here and waits for room.
+  assign o_stream_ready     = 1'b1;
+  assign o_mbd_stream_ready = !mbd_valid_r;
+
+  // Beats of the table stream's line written before this cycle
   always_comb begin
-    table_stream_hit = 1'b0;
-    mbd_stream_hit   = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      logic table_here;
-      logic mbd_here;
-      table_here = i_stream_valid && i_stream.port == PORT_WIDTH'(port);
-      mbd_here = i_mbd_stream_valid && i_mbd_stream.port == PORT_WIDTH'(port) && !table_here;
-      stream_push[port] = table_here || mbd_here;
-      stream_pending[port] = 2'(i_stream_valid && i_stream.port == PORT_WIDTH'(port)) +
-          2'(i_mbd_stream_valid && i_mbd_stream.port == PORT_WIDTH'(port));
-      stream_entry[port] = table_here ? i_stream : i_mbd_stream;
-      if (i_stream.port == PORT_WIDTH'(port)) begin
-        table_stream_hit = stream_room[port];
-      end
-      if (i_mbd_stream.port == PORT_WIDTH'(port)) begin
-        mbd_stream_hit = stream_room[port] && !table_here;
-      end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      table_written[bank] = beat_written_r[i_stream.tracker[INDEX_WIDTH-1:0]][bank];
     end
   end
 
-  assign o_stream_ready     = table_stream_hit;
-  assign o_mbd_stream_ready = mbd_stream_hit;
+  // A stream from the table wins its port over the one from sal_mbd
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      table_here[port] = i_stream_valid && i_stream.port == PORT_WIDTH'(port);
+      mbd_here[port] = mbd_valid_r && mbd_r.port == PORT_WIDTH'(port) && !table_here[port] &&
+          stream_space[port];
+      stream_push[port] = table_here[port] || mbd_here[port];
+      stream_entry[port] = table_here[port] ? i_stream : mbd_r;
+    end
+
+    mbd_valid_nxt = mbd_valid_r ? mbd_here == '0 : i_mbd_stream_valid;
+    mbd_port_nxt  = mbd_valid_r ? mbd_r.port : i_mbd_stream.port;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      stream_held[port] = mbd_valid_nxt && mbd_port_nxt == PORT_WIDTH'(port);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mbd_valid_r <= 1'b0;
+    end else begin
+      mbd_valid_r <= mbd_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!mbd_valid_r) begin
+      mbd_r <= i_mbd_stream;
+    end
+  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stream
     logic fetch_written;
@@ -463,10 +644,11 @@ module sal_data_buffer
         .i_clk                  (i_clk),
         .i_rst_n                (i_rst_n),
         .i_stream_valid         (stream_push[port]),
-        .o_stream_ready         (stream_room[port]),
+        .o_stream_ready         (stream_space[port]),
         .o_stream_room          (o_stream_room[port]),
         .i_stream               (stream_entry[port]),
-        .i_stream_pending       (stream_pending[port]),
+        .i_stream_written       (table_here[port] ? table_written : '1),
+        .i_stream_held          (stream_held[port]),
         .o_fetch_tracker        (fetch_tracker[port]),
         .o_fetch_beat           (fetch_beat[port]),
         .i_fetch_written        (fetch_written),
@@ -552,7 +734,81 @@ module sal_data_buffer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_w_write_valid[port] |-> 32'(i_w_write[port].tracker) < NUM_TRACKERS)
     else $error("sal_data_buffer: W tracker out of range on port %0d", port);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_w_write_valid[port] && !o_w_write_ready[port]
+      |=> i_w_write_valid[port] && $stable(
+        i_w_write[port]
+    ))
+    else $error("sal_data_buffer: W beat %0d changed before it was taken", port);
   end
+
+  // Registered requests name the beat and line on the input when taken
+  for (genvar writer = 0; writer < FILL_BASE; writer++) begin : g_request_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      writer_taken[writer] |-> writer_beat[writer] == request_beat_r[writer] &&
+        writer_tracker[writer] == request_tracker_r[writer])
+    else $error("sal_data_buffer: writer %0d taken on a beat it did not request", writer);
+  end
+
+  // Bank waits. A W or snoop data beat is taken within NUM_WRITERS cycles of
+  // its first VALID, one to register its request and up to NUM_WRITERS - 1
+  // for its bank's owner slot. A fill in its register and a read request
+  // wait at most one slot period less one.
+  for (genvar writer = 0; writer < NUM_WRITERS; writer++) begin : g_write_wait
+    int wait_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !writer_valid[writer] || writer_taken[writer]) begin
+        wait_r <= 0;
+      end else begin
+        wait_r <= wait_r + 1;
+      end
+    end
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      writer_valid[writer] && !writer_taken[writer] |->
+        wait_r < (writer < FILL_BASE ? NUM_WRITERS : NUM_WRITERS - 1))
+    else $error("sal_data_buffer: writer %0d waited %0d cycles for its bank", writer, wait_r);
+  end
+
+  for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_read_wait
+    int                    wait_r;
+    logic [BEAT_WIDTH-1:0] beat_r;
+
+    always_ff @(posedge i_clk) begin
+      beat_r <= reader_beat[reader];
+      if (!i_rst_n || !reader_valid[reader] || reader_granted[reader]) begin
+        wait_r <= 0;
+      end else if (wait_r != 0 && reader_beat[reader] != beat_r) begin
+        wait_r <= 1;
+      end else begin
+        wait_r <= wait_r + 1;
+      end
+    end
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reader_valid[reader] && !reader_granted[reader] |-> wait_r < NUM_READERS - 1)
+    else $error("sal_data_buffer: reader %0d waited %0d cycles for its bank", reader, wait_r);
+  end
+
+  // The owner of bank b + 1 is the owner that bank b had one cycle earlier
+  for (genvar bank = 1; bank < NUM_BANKS; bank++) begin : g_owner_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$past(!i_rst_n) |-> write_owner(bank) == $past(write_owner(bank - 1)) &&
+        read_owner(bank) == $past(read_owner(bank - 1)))
+    else $error("sal_data_buffer: bank %0d slot owners out of step", bank);
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_room_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      table_here[port] |-> stream_space[port])
+    else $error("sal_data_buffer: table stream for port %0d finds its queue full", port);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mbd_valid_r |-> mbd_r.dataless)
+  else $error("sal_data_buffer: sal_mbd stream carries data");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_stream_valid |-> 32'(i_stream.port) < NUM_PORTS)
@@ -562,11 +818,6 @@ module sal_data_buffer
     i_mbd_stream_valid |-> 32'(i_mbd_stream.port) < NUM_PORTS)
   else $error("sal_data_buffer: sal_mbd stream port out of range");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_stream_valid && !o_stream_ready |=> i_stream_valid && $stable(
-      i_stream
-  ))
-  else $error("sal_data_buffer: stream changed before it was taken");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clear_valid |-> 32'(i_clear_tracker) < NUM_TRACKERS)

@@ -12,11 +12,12 @@ module sal_data_r_stream
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                   i_stream_valid,
-    output logic                   o_stream_ready,
-    output logic                   o_stream_room,
-    input  sal_read_stream_t       i_stream,
-    input  logic             [1:0] i_stream_pending,
+    input  logic                                 i_stream_valid,
+    output logic                                 o_stream_ready,
+    output logic                                 o_stream_room,
+    input  sal_read_stream_t                     i_stream,
+    input  logic             [BEATS_PER_LINE-1:0] i_stream_written,
+    input  logic                                 i_stream_held,
 
     output logic [TRACKER_WIDTH-1:0] o_fetch_tracker,
     output logic [   BEAT_WIDTH-1:0] o_fetch_beat,
@@ -45,6 +46,10 @@ module sal_data_r_stream
 );
 
   localparam int COUNT_WIDTH = $clog2(STREAM_DEPTH + 1);
+  localparam int SLOT_WIDTH = STREAM_DEPTH > 1 ? $clog2(STREAM_DEPTH) : 1;
+
+  typedef logic [BEATS_PER_LINE-1:0] beat_mask_t;
+  typedef logic [SLOT_WIDTH-1:0] slot_t;
 
   typedef struct packed {
     logic [REQ_ID_WIDTH-1:0]  id;
@@ -59,41 +64,174 @@ module sal_data_r_stream
   typedef struct packed {
     beat_meta_t            meta;
     logic [BEAT_WIDTH-1:0] bank;
-    logic                  dataless;
   } beat_entry_t;
+
+  function automatic beat_mask_t line_beats(input logic [BEAT_WIDTH-1:0] first,
+                                            input logic [BEAT_WIDTH-1:0] last);
+    beat_mask_t beats;
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      beats[beat] = BEAT_WIDTH'(beat) >= first && BEAT_WIDTH'(beat) <= last;
+    end
+    return beats;
+  endfunction
+
+  function automatic beat_mask_t written_now(input logic [TRACKER_WIDTH-1:0] tracker,
+                                             input logic [BEATS_PER_LINE-1:0] write_valid,
+                                             input logic [BEATS_PER_LINE-1:0][INDEX_WIDTH-1:0]
+                                                 write_tracker);
+    beat_mask_t beats;
+    for (int bank = 0; bank < BEATS_PER_LINE; bank++) begin
+      beats[bank] = write_valid[bank] && write_tracker[bank] == tracker[INDEX_WIDTH-1:0];
+    end
+    return beats;
+  endfunction
 
   // ==========================================================================
   // Stream queue
   // ==========================================================================
 
-  logic                               head_valid;
+  // Slots are kept in arrival order with slot 0 the oldest. Only the stream
+  // on the R channel leaves, and the slots above it move down.
+  logic             [STREAM_DEPTH-1:0] slot_valid_r;
   // The port field has already routed the stream here
   /* verilator lint_off UNUSEDSIGNAL */
-  sal_read_stream_t                   head;
+  sal_read_stream_t [STREAM_DEPTH-1:0] slot_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               head_pop;
+  beat_mask_t       [STREAM_DEPTH-1:0] slot_missing_r;
+  logic             [STREAM_DEPTH-1:0] slot_final_r;
+  logic             [ COUNT_WIDTH-1:0] count_r;
+  logic                                room_r;
 
-  logic             [COUNT_WIDTH-1:0] stream_count;
+  beat_mask_t       [STREAM_DEPTH-1:0] slot_missing;
+  logic             [STREAM_DEPTH-1:0] slot_final;
+  logic             [STREAM_DEPTH-1:0] slot_ready;
+  logic             [STREAM_DEPTH-1:0] slot_in_order;
+  beat_mask_t                          push_missing;
 
-  sal_fifo #(
-      .T    (sal_read_stream_t),
-      .DEPTH(STREAM_DEPTH)
-  ) u_stream_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_stream_valid),
-      .o_ready(o_stream_ready),
-      .i_data (i_stream),
-      .o_valid(head_valid),
-      .i_ready(head_pop),
-      .o_data (head),
-      .o_count(stream_count)
-  );
+  logic                                active_r;
+  slot_t                               active_slot_r;
+  logic                                pick_valid;
+  slot_t                               pick_slot;
+  slot_t                               current_slot;
+  logic                                head_valid;
+  logic                                head_pop;
+  logic                                alone;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sal_read_stream_t                    head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign o_stream_ready = count_r != COUNT_WIDTH'(STREAM_DEPTH);
+  assign o_stream_room  = room_r;
+
+  // Beats still to be written, and the tracker's collation as of last cycle
+  always_comb begin
+    for (int slot = 0; slot < STREAM_DEPTH; slot++) begin
+      slot_missing[slot] = slot_missing_r[slot] &
+          ~written_now(slot_r[slot].tracker, i_bank_write_valid, i_bank_write_tracker);
+      slot_final[slot] = i_stream_final[slot_r[slot].tracker[INDEX_WIDTH-1:0]];
+      slot_ready[slot] = slot_valid_r[slot] && slot_missing_r[slot] == '0 &&
+          (slot_final_r[slot] || !slot_r[slot].from_tracker);
+      slot_in_order[slot] = 1'b1;
+      for (int older = 0; older < slot; older++) begin
+        if (slot_valid_r[older] && slot_r[older].id == slot_r[slot].id) begin
+          slot_in_order[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign push_missing = i_stream.dataless ? '0 :
+      line_beats(i_stream.first_beat, i_stream.last_beat) & ~i_stream_written &
+      ~written_now(i_stream.tracker, i_bank_write_valid, i_bank_write_tracker);
+
+  // A ready stream has all of its beats in the line and its snoops collated.
+  // The oldest ready one goes first, behind any older stream of its ID. A
+  // stream that is not ready starts only while it is alone in the queue, so
+  // a ready stream never waits behind more than one early start.
+  assign alone = count_r == COUNT_WIDTH'(1);
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_slot  = '0;
+    for (int slot = STREAM_DEPTH - 1; slot >= 0; slot--) begin
+      if (slot_ready[slot] && slot_in_order[slot]) begin
+        pick_valid = 1'b1;
+        pick_slot  = slot_t'(slot);
+      end
+    end
+    if (!pick_valid && alone) begin
+      pick_valid = 1'b1;
+    end
+  end
+
+  assign current_slot = active_r ? active_slot_r : pick_slot;
+  assign head_valid   = active_r || pick_valid;
+  assign head         = slot_r[current_slot];
+
+  // Queue update
+  logic             [STREAM_DEPTH-1:0] slot_valid_nxt;
+  sal_read_stream_t [STREAM_DEPTH-1:0] slot_nxt;
+  beat_mask_t       [STREAM_DEPTH-1:0] slot_missing_nxt;
+  logic             [STREAM_DEPTH-1:0] slot_final_nxt;
+  logic             [ COUNT_WIDTH-1:0] count_nxt;
+
+  always_comb begin
+    for (int slot = 0; slot < STREAM_DEPTH; slot++) begin
+      if (head_pop && slot_t'(slot) >= current_slot) begin
+        if (slot + 1 < STREAM_DEPTH) begin
+          slot_valid_nxt[slot]   = slot_valid_r[slot+1];
+          slot_nxt[slot]         = slot_r[slot+1];
+          slot_missing_nxt[slot] = slot_missing[slot+1];
+          slot_final_nxt[slot]   = slot_final[slot+1];
+        end else begin
+          slot_valid_nxt[slot]   = 1'b0;
+          slot_nxt[slot]         = slot_r[slot];
+          slot_missing_nxt[slot] = '0;
+          slot_final_nxt[slot]   = 1'b0;
+        end
+      end else begin
+        slot_valid_nxt[slot]   = slot_valid_r[slot];
+        slot_nxt[slot]         = slot_r[slot];
+        slot_missing_nxt[slot] = slot_missing[slot];
+        slot_final_nxt[slot]   = slot_final[slot];
+      end
+    end
+
+    count_nxt = count_r - COUNT_WIDTH'(head_pop);
+    if (i_stream_valid) begin
+      for (int slot = 0; slot < STREAM_DEPTH; slot++) begin
+        if (COUNT_WIDTH'(slot) == count_nxt) begin
+          slot_valid_nxt[slot]   = 1'b1;
+          slot_nxt[slot]         = i_stream;
+          slot_missing_nxt[slot] = push_missing;
+          slot_final_nxt[slot]   = 1'b0;
+        end
+      end
+      count_nxt = count_nxt + 1'b1;
+    end
+  end
 
   // The table may pick a stream for this port only while the queue has room
-  // for it beside the streams still waiting in the table and sal_mbd output
-  // registers, so a table stream is never refused.
-  assign o_stream_room = 32'(stream_count) + 32'(i_stream_pending) < STREAM_DEPTH;
+  // for it beside the stream it may have picked in this cycle and a held
+  // sal_mbd stream, so a table stream is never refused. Room is registered,
+  // which takes the queue off the table's pick path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      count_r      <= '0;
+      room_r       <= 1'b0;
+    end else begin
+      slot_valid_r <= slot_valid_nxt;
+      count_r      <= count_nxt;
+      room_r       <= 32'(count_nxt) + 32'(i_stream_held) + 32'(room_r) < STREAM_DEPTH;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_r         <= slot_nxt;
+    slot_missing_r <= slot_missing_nxt;
+    slot_final_r   <= slot_final_nxt;
+  end
 
   // ==========================================================================
   // Output register state
@@ -131,7 +269,7 @@ module sal_data_r_stream
   // Fetch of the next beat
   // ==========================================================================
 
-  logic                         active_r;
+  logic                         start;
   logic        [BEAT_WIDTH-1:0] next_beat_r;
   logic        [           7:0] dataless_count_r;
   logic        [BEAT_WIDTH-1:0] head_beat;
@@ -162,6 +300,7 @@ module sal_data_r_stream
   assign read_fetch = o_read_request && i_read_grant;
   assign head_done = direct_load || (read_fetch && !replay_valid_r);
   assign head_pop = head_done && head_last;
+  assign start = head_done && !active_r;
 
   always_comb begin
     logic error;
@@ -175,7 +314,6 @@ module sal_data_r_stream
     head_entry.meta.resp.resp = error ? RESP_SLVERR : head.resp;
     head_entry.meta.last = head_last;
     head_entry.bank = head_beat;
-    head_entry.dataless = head.dataless;
     head_entry.meta.tracker = head.tracker;
     head_entry.meta.from_tracker = head.from_tracker;
     head_entry.meta.gated = head.from_tracker && head_last;
@@ -183,11 +321,13 @@ module sal_data_r_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r    <= 1'b0;
-      next_beat_r <= '0;
+      active_r      <= 1'b0;
+      active_slot_r <= '0;
+      next_beat_r   <= '0;
     end else if (head_done) begin
-      active_r    <= !head_last;
-      next_beat_r <= head_beat + 1'b1;
+      active_r      <= !head_last;
+      active_slot_r <= current_slot;
+      next_beat_r   <= head_beat + 1'b1;
     end
   end
 
@@ -230,14 +370,12 @@ module sal_data_r_stream
   logic                         out_load;
   beat_entry_t                  out_next;
   logic        [BEAT_WIDTH-1:0] load_bank;
-  logic                         load_dataless;
   beat_meta_t                   out_meta_next;
   logic                         out_release;
 
-  assign out_load      = load_return || direct_load;
-  assign out_next      = load_return ? inflight_r : head_entry;
-  assign load_bank     = out_next.bank;
-  assign load_dataless = out_next.dataless;
+  assign out_load  = load_return || direct_load;
+  assign out_next  = load_return ? inflight_r : head_entry;
+  assign load_bank = out_next.bank;
 
   // A gated last beat takes its tracker's error as the gate opens, because a
   // snoop error without data can arrive after the beat was fetched
@@ -269,12 +407,14 @@ module sal_data_r_stream
     end
   end
 
+  // A dataless beat carries whatever the bank drives, since its data is
+  // undefined on the port
   always_ff @(posedge i_clk) begin
     if (out_load || !out_open_r) begin
       out_r <= out_meta_next;
     end
     if (out_load) begin
-      out_data_r <= load_dataless ? '0 : i_bank_data[load_bank];
+      out_data_r <= i_bank_data[load_bank];
     end
   end
 
@@ -312,12 +452,46 @@ module sal_data_r_stream
   else $error("sal_data_r_stream: replay register overwritten");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid && !head.dataless |-> head.first_beat <= head.last_beat)
-  else $error("sal_data_r_stream: stream beats out of order");
+    i_stream_valid |-> o_stream_ready || head_pop)
+  else $error("sal_data_r_stream: stream pushed into a full queue");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid |-> 32'(head.tracker) < NUM_TRACKERS)
-  else $error("sal_data_r_stream: tracker %0d out of range", head.tracker);
+    32'(count_r) == 32'($countones(slot_valid_r)) && (slot_valid_r & (slot_valid_r + 1'b1)) == '0)
+  else $error("sal_data_r_stream: queue slots out of order");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> slot_valid_r[active_slot_r])
+  else $error("sal_data_r_stream: active stream left the queue");
+
+  for (genvar slot = 0; slot < STREAM_DEPTH; slot++) begin : g_slot_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_valid_r[slot] && !slot_r[slot].dataless |-> slot_r[slot].first_beat <= slot_r[slot].last_beat)
+    else $error("sal_data_r_stream: stream beats out of order");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_valid_r[slot] |-> 32'(slot_r[slot].tracker) < NUM_TRACKERS)
+    else $error("sal_data_r_stream: tracker %0d out of range", slot_r[slot].tracker);
+  end
+
+  // Start order: a stream that is not ready starts only alone, and a ready
+  // stream starts ahead of every younger ready one and behind its own ID
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start |-> slot_ready[current_slot] || (count_r == COUNT_WIDTH'(1) && current_slot == '0))
+  else $error("sal_data_r_stream: stream started early beside another stream");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> slot_in_order[current_slot])
+  else $error("sal_data_r_stream: stream started ahead of an older stream of its ID");
+
+  for (genvar slot = 0; slot < STREAM_DEPTH - 1; slot++) begin : g_start_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && slot_t'(slot) < current_slot |-> !(slot_ready[slot] && slot_in_order[slot]))
+    else $error("sal_data_r_stream: ready stream %0d passed over", slot);
+  end
+
+  // The queue's own count of missing beats agrees with the line flags
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid && !replay_valid_r && !head.dataless && slot_missing_r[current_slot] == '0
+    |-> i_fetch_written)
+  else $error("sal_data_r_stream: beat counted in but not written");
 `endif
 
 endmodule

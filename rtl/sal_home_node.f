@@ -12,6 +12,7 @@ rtl/sal_tracker_table.sv
 rtl/sal_snoop_filter_bank.sv
 rtl/sal_snoop_filter.sv
 rtl/sal_snoop_engine.sv
+rtl/sal_data_slot_arbiter.sv
 rtl/sal_data_r_stream.sv
 rtl/sal_data_buffer.sv
 rtl/sal_mem_queue.sv
