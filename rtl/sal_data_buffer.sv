@@ -101,30 +101,35 @@ module sal_data_buffer
   // one cycle after it owns bank b - 1. A client that takes one beat per
   // cycle in increasing order therefore keeps its slots for a whole burst.
   logic [NUM_WRITERS-1:0] write_ring_r;
+  logic [NUM_WRITERS-1:0] write_ring_nxt;
   logic [NUM_READERS-1:0] read_ring_r;
+
+  assign write_ring_nxt = {write_ring_r[NUM_WRITERS-2:0], write_ring_r[NUM_WRITERS-1]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_ring_r <= NUM_WRITERS'(1);
       read_ring_r  <= NUM_READERS'(1);
     end else begin
-      write_ring_r <= {write_ring_r[NUM_WRITERS-2:0], write_ring_r[NUM_WRITERS-1]};
+      write_ring_r <= write_ring_nxt;
       read_ring_r  <= {read_ring_r[NUM_READERS-2:0], read_ring_r[NUM_READERS-1]};
     end
   end
 
-  function automatic logic [NUM_WRITERS-1:0] write_owner(input int bank);
+  function automatic logic [NUM_WRITERS-1:0] write_owner(input logic [NUM_WRITERS-1:0] ring,
+                                                         input int bank);
     logic [NUM_WRITERS-1:0] owner;
     for (int writer = 0; writer < NUM_WRITERS; writer++) begin
-      owner[writer] = write_ring_r[(writer+bank)%NUM_WRITERS];
+      owner[writer] = ring[(writer+bank)%NUM_WRITERS];
     end
     return owner;
   endfunction
 
-  function automatic logic [NUM_READERS-1:0] read_owner(input int bank);
+  function automatic logic [NUM_READERS-1:0] read_owner(input logic [NUM_READERS-1:0] ring,
+                                                        input int bank);
     logic [NUM_READERS-1:0] owner;
     for (int reader = 0; reader < NUM_READERS; reader++) begin
-      owner[reader] = read_ring_r[(reader+bank)%NUM_READERS];
+      owner[reader] = ring[(reader+bank)%NUM_READERS];
     end
     return owner;
   endfunction
@@ -133,11 +138,12 @@ module sal_data_buffer
   // Writer table
   // ==========================================================================
 
-  // W and snoop data beats stay on their inputs until taken, so only their
-  // request is registered and the bank grant, which is their READY, comes
-  // from flops. A writer taken on a beat other than its last asks for the
-  // next bank at once, since its bursts count up. Fill beats are registered
-  // whole, because memory may interleave the beats of two reads.
+  // Write grants are decided one cycle ahead and leave flops, so they serve
+  // as READY. W and snoop data beats stay on their inputs until taken, so
+  // only their request is registered. A writer taken on a beat other than its
+  // last asks for the next bank at once, since its bursts count up. Fill
+  // beats are registered whole, because memory may interleave the beats of
+  // two reads.
   logic       [ NUM_WRITERS-1:0]                 writer_valid;
   index_t     [ NUM_WRITERS-1:0]                 writer_tracker;
   logic       [ NUM_WRITERS-1:0][BEAT_WIDTH-1:0] writer_beat;
@@ -145,9 +151,12 @@ module sal_data_buffer
   logic       [ NUM_WRITERS-1:0]                 writer_last;
   logic       [ NUM_WRITERS-1:0]                 writer_request;
   index_t     [ NUM_WRITERS-1:0]                 writer_request_tracker;
-  logic       [ NUM_WRITERS-1:0][BEAT_WIDTH-1:0] writer_request_beat;
   logic       [ NUM_WRITERS-1:0]                 writer_granted;
   logic       [ NUM_WRITERS-1:0]                 writer_taken;
+  logic       [ NUM_WRITERS-1:0]                 writer_request_nxt;
+  logic       [ NUM_WRITERS-1:0][BEAT_WIDTH-1:0] writer_request_beat_nxt;
+  logic       [ NUM_WRITERS-1:0]                 writer_borrow_nxt;
+  logic       [   NUM_FILLS-1:0]                 fill_valid_nxt;
 
   logic       [   FILL_BASE-1:0]                 request_valid_r;
   index_t     [   FILL_BASE-1:0]                 request_tracker_r;
@@ -181,58 +190,48 @@ module sal_data_buffer
     for (int writer = 0; writer < FILL_BASE; writer++) begin
       writer_request[writer]         = request_valid_r[writer];
       writer_request_tracker[writer] = request_tracker_r[writer];
-      writer_request_beat[writer]    = request_beat_r[writer];
     end
     for (int writer = FILL_BASE; writer < NUM_WRITERS; writer++) begin
       writer_request[writer]         = writer_valid[writer];
       writer_request_tracker[writer] = writer_tracker[writer];
-      writer_request_beat[writer]    = writer_beat[writer];
     end
   end
 
   assign writer_taken = writer_granted & writer_valid;
 
-  // A client refused a slot in one cycle asks only its own slots in the
-  // next, until it is granted. A burst taken one beat per cycle then waits at
-  // most once, for its own slot, and keeps its own slots after that.
-  logic [NUM_WRITERS-1:0] writer_refused_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      writer_refused_r <= '0;
-    end else begin
-      writer_refused_r <= writer_request & ~writer_granted;
+  // Requests of the next cycle. A client refused a slot in one cycle asks
+  // only its own slots in the next, until it is granted. A burst taken one
+  // beat per cycle then waits at most once, for its own slot, and keeps its
+  // own slots after that.
+  always_comb begin
+    for (int writer = 0; writer < FILL_BASE; writer++) begin
+      writer_request_nxt[writer] = writer_taken[writer] ? !writer_last[writer] :
+                                                          writer_valid[writer];
+      writer_request_beat_nxt[writer] = writer_beat[writer] + BEAT_WIDTH'(writer_taken[writer]);
     end
+    for (int fill = 0; fill < NUM_FILLS; fill++) begin
+      fill_valid_nxt[fill] = o_fill_ready[fill] ? i_fill_valid[fill] : fill_valid_r[fill];
+      writer_request_nxt[FILL_BASE+fill] = fill_valid_nxt[fill];
+      writer_request_beat_nxt[FILL_BASE+fill] = o_fill_ready[fill] ? i_fill[fill].beat :
+                                                                     fill_r[fill].beat;
+    end
+    writer_borrow_nxt = ~(writer_request & ~writer_granted);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       request_valid_r <= '0;
+      fill_valid_r    <= '0;
     end else begin
-      for (int writer = 0; writer < FILL_BASE; writer++) begin
-        request_valid_r[writer] <= writer_taken[writer] ? !writer_last[writer] :
-                                                          writer_valid[writer];
-      end
+      request_valid_r <= writer_request_nxt[FILL_BASE-1:0];
+      fill_valid_r    <= fill_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int writer = 0; writer < FILL_BASE; writer++) begin
       request_tracker_r[writer] <= writer_tracker[writer];
-      request_beat_r[writer]    <= writer_beat[writer] + BEAT_WIDTH'(writer_taken[writer]);
-    end
-  end
-
-  // Fill registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_valid_r <= '0;
-    end else begin
-      for (int fill = 0; fill < NUM_FILLS; fill++) begin
-        if (o_fill_ready[fill]) begin
-          fill_valid_r[fill] <= i_fill_valid[fill];
-        end
-      end
+      request_beat_r[writer]    <= writer_request_beat_nxt[writer];
     end
   end
 
@@ -261,24 +260,35 @@ module sal_data_buffer
   logic   [  NUM_PORTS-1:0][TRACKER_WIDTH-1:0] fetch_tracker;
   logic   [  NUM_PORTS-1:0][   BEAT_WIDTH-1:0] fetch_beat;
 
-  // Drain requests wait in a queue of two, so their READY is a flop and a
-  // drain still takes one beat per cycle
+  // A drain request is read at once when its bank is free and waits in a
+  // queue of two otherwise, so its READY is a flop and a drain still takes
+  // one beat per cycle
+  logic               [NUM_DRAINS-1:0] drain_queued;
+  sal_drain_request_t [NUM_DRAINS-1:0] drain_queue_head;
   logic               [NUM_DRAINS-1:0] drain_head_valid;
   sal_drain_request_t [NUM_DRAINS-1:0] drain_head;
+  logic               [NUM_DRAINS-1:0] drain_push;
+  logic               [NUM_DRAINS-1:0] drain_pop;
 
   for (genvar drain = 0; drain < NUM_DRAINS; drain++) begin : g_drain_queue
+    assign drain_head_valid[drain] = drain_queued[drain] || i_drain_valid[drain];
+    assign drain_head[drain] = drain_queued[drain] ? drain_queue_head[drain] : i_drain[drain];
+    assign drain_pop[drain] = drain_queued[drain] && reader_granted[DRAIN_BASE+drain];
+    assign drain_push[drain] = i_drain_valid[drain] &&
+        (drain_queued[drain] || !reader_granted[DRAIN_BASE+drain]);
+
     sal_fifo #(
         .T    (sal_drain_request_t),
         .DEPTH(DRAIN_DEPTH)
     ) u_drain_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_drain_valid[drain]),
+        .i_valid(drain_push[drain]),
         .o_ready(o_drain_ready[drain]),
         .i_data (i_drain[drain]),
-        .o_valid(drain_head_valid[drain]),
-        .i_ready(reader_granted[DRAIN_BASE+drain]),
-        .o_data (drain_head[drain]),
+        .o_valid(drain_queued[drain]),
+        .i_ready(drain_pop[drain]),
+        .o_data (drain_queue_head[drain]),
         .o_count()
     );
   end
@@ -333,24 +343,24 @@ module sal_data_buffer
     logic       [NUM_READERS-1:0] read_request;
     byte_mask_t                   valid_bytes;
 
-    // Write arbitration on registered requests
+    // Write arbitration for the next cycle
     always_comb begin
       for (int writer = 0; writer < NUM_WRITERS; writer++) begin
-        write_request[writer] = writer_request[writer] &&
-            writer_request_beat[writer] == BEAT_WIDTH'(bank);
+        write_request[writer] = writer_request_nxt[writer] &&
+            writer_request_beat_nxt[writer] == BEAT_WIDTH'(bank);
       end
     end
 
     sal_data_slot_arbiter #(
-        .N(NUM_WRITERS)
+        .N         (NUM_WRITERS),
+        .REGISTERED(1'b1)
     ) u_write_arbiter (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_request    (write_request),
-        .i_owner      (write_owner(bank)),
-        .i_borrow     (~writer_refused_r),
-        .o_grant      (write_grant[bank]),
-        .o_grant_valid()
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_request(write_request),
+        .i_owner  (write_owner(write_ring_nxt, bank)),
+        .i_borrow (writer_borrow_nxt),
+        .o_grant  (write_grant[bank])
     );
 
     // Write word, with strobes from W writers and flags from data writers.
@@ -398,14 +408,15 @@ module sal_data_buffer
     sal_data_slot_arbiter #(
         .N(NUM_READERS)
     ) u_read_arbiter (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_request    (read_request),
-        .i_owner      (read_owner(bank)),
-        .i_borrow     (~reader_refused_r),
-        .o_grant      (read_grant[bank]),
-        .o_grant_valid(bank_read_valid[bank])
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_request(read_request),
+        .i_owner  (read_owner(read_ring_r, bank)),
+        .i_borrow (~reader_refused_r),
+        .o_grant  (read_grant[bank])
     );
+
+    assign bank_read_valid[bank] = read_grant[bank] != '0;
 
     always_comb begin
       bank_read_tracker[bank] = '0;
@@ -537,17 +548,17 @@ module sal_data_buffer
   // Drains
   // ==========================================================================
 
-  // Drain data leaves straight from the bank output in the cycle after the
-  // read, two cycles after the drain request was taken at the earliest
   logic [NUM_DRAINS-1:0]                 drain_read_r;
   logic [NUM_DRAINS-1:0][BEAT_WIDTH-1:0] drain_bank_r;
   logic [NUM_DRAINS-1:0]                 drain_full_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_read_r <= '0;
+      drain_read_r       <= '0;
+      o_drain_data_valid <= '0;
     end else begin
-      drain_read_r <= reader_granted[DRAIN_BASE+:NUM_DRAINS];
+      drain_read_r       <= reader_granted[DRAIN_BASE+:NUM_DRAINS];
+      o_drain_data_valid <= drain_read_r;
     end
   end
 
@@ -557,15 +568,11 @@ module sal_data_buffer
         drain_bank_r[drain] <= drain_head[drain].beat;
         drain_full_r[drain] <= drain_head[drain].full;
       end
-    end
-  end
-
-  always_comb begin
-    for (int drain = 0; drain < NUM_DRAINS; drain++) begin
-      o_drain_data_valid[drain] = drain_read_r[drain];
-      o_drain_data[drain].data  = bank_read_data[drain_bank_r[drain]];
-      o_drain_data[drain].strb  = drain_full_r[drain] ? '1 :
-                                                        bank_read_strb_r[drain_bank_r[drain]];
+      if (drain_read_r[drain]) begin
+        o_drain_data[drain].data <= bank_read_data[drain_bank_r[drain]];
+        o_drain_data[drain].strb <= drain_full_r[drain] ? '1 :
+                                                          bank_read_strb_r[drain_bank_r[drain]];
+      end
     end
   end
 
@@ -579,7 +586,7 @@ module sal_data_buffer
   sal_read_stream_t [NUM_PORTS-1:0] stream_entry;
   logic             [NUM_PORTS-1:0] table_here;
   logic             [NUM_PORTS-1:0] mbd_here;
-  logic             [NUM_BANKS-1:0] table_written;
+  logic             [NUM_TRACKERS-1:0] line_ready_r;
   logic                             mbd_valid_r;
   sal_read_stream_t                 mbd_r;
   logic                             mbd_valid_nxt;
@@ -590,10 +597,14 @@ module sal_data_buffer
   assign o_stream_ready     = 1'b1;
   assign o_mbd_stream_ready = !mbd_valid_r;
 
-  // Beats of the table stream's line written before this cycle
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      table_written[bank] = beat_written_r[i_stream.tracker[INDEX_WIDTH-1:0]][bank];
+  // Lines whose four beats are written and whose snoops are collated
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_ready_r <= '0;
+    end else begin
+      for (int tracker = 0; tracker < NUM_TRACKERS; tracker++) begin
+        line_ready_r[tracker] <= beat_written_r[tracker] == '1 && i_stream_final[tracker];
+      end
     end
   end
 
@@ -647,7 +658,6 @@ module sal_data_buffer
         .o_stream_ready         (stream_space[port]),
         .o_stream_room          (o_stream_room[port]),
         .i_stream               (stream_entry[port]),
-        .i_stream_written       (table_here[port] ? table_written : '1),
         .i_stream_held          (stream_held[port]),
         .o_fetch_tracker        (fetch_tracker[port]),
         .o_fetch_beat           (fetch_beat[port]),
@@ -664,6 +674,7 @@ module sal_data_buffer
         .i_bank_write_pass_dirty(bank_write_pass_dirty),
         .i_stream_final         (i_stream_final),
         .i_stream_error         (i_stream_error),
+        .i_line_ready           (line_ready_r),
         .o_r_valid              (o_r_valid[port]),
         .i_r_ready              (i_r_ready[port]),
         .o_r                    (o_r[port]),
@@ -795,8 +806,9 @@ module sal_data_buffer
   // The owner of bank b + 1 is the owner that bank b had one cycle earlier
   for (genvar bank = 1; bank < NUM_BANKS; bank++) begin : g_owner_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !$past(!i_rst_n) |-> write_owner(bank) == $past(write_owner(bank - 1)) &&
-        read_owner(bank) == $past(read_owner(bank - 1)))
+      !$past(!i_rst_n) |-> write_owner(write_ring_r, bank) ==
+        $past(write_owner(write_ring_r, bank - 1)) &&
+        read_owner(read_ring_r, bank) == $past(read_owner(read_ring_r, bank - 1)))
     else $error("sal_data_buffer: bank %0d slot owners out of step", bank);
   end
 

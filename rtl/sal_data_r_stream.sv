@@ -12,12 +12,11 @@ module sal_data_r_stream
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                                 i_stream_valid,
-    output logic                                 o_stream_ready,
-    output logic                                 o_stream_room,
-    input  sal_read_stream_t                     i_stream,
-    input  logic             [BEATS_PER_LINE-1:0] i_stream_written,
-    input  logic                                 i_stream_held,
+    input  logic             i_stream_valid,
+    output logic             o_stream_ready,
+    output logic             o_stream_room,
+    input  sal_read_stream_t i_stream,
+    input  logic             i_stream_held,
 
     output logic [TRACKER_WIDTH-1:0] o_fetch_tracker,
     output logic [   BEAT_WIDTH-1:0] o_fetch_beat,
@@ -37,6 +36,7 @@ module sal_data_r_stream
 
     input logic [NUM_TRACKERS-1:0] i_stream_final,
     input logic [NUM_TRACKERS-1:0] i_stream_error,
+    input logic [NUM_TRACKERS-1:0] i_line_ready,
 
     output logic           o_r_valid,
     input  logic           i_r_ready,
@@ -46,10 +46,6 @@ module sal_data_r_stream
 );
 
   localparam int COUNT_WIDTH = $clog2(STREAM_DEPTH + 1);
-  localparam int SLOT_WIDTH = STREAM_DEPTH > 1 ? $clog2(STREAM_DEPTH) : 1;
-
-  typedef logic [BEATS_PER_LINE-1:0] beat_mask_t;
-  typedef logic [SLOT_WIDTH-1:0] slot_t;
 
   typedef struct packed {
     logic [REQ_ID_WIDTH-1:0]  id;
@@ -66,172 +62,53 @@ module sal_data_r_stream
     logic [BEAT_WIDTH-1:0] bank;
   } beat_entry_t;
 
-  function automatic beat_mask_t line_beats(input logic [BEAT_WIDTH-1:0] first,
-                                            input logic [BEAT_WIDTH-1:0] last);
-    beat_mask_t beats;
-    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
-      beats[beat] = BEAT_WIDTH'(beat) >= first && BEAT_WIDTH'(beat) <= last;
-    end
-    return beats;
-  endfunction
-
-  function automatic beat_mask_t written_now(input logic [TRACKER_WIDTH-1:0] tracker,
-                                             input logic [BEATS_PER_LINE-1:0] write_valid,
-                                             input logic [BEATS_PER_LINE-1:0][INDEX_WIDTH-1:0]
-                                                 write_tracker);
-    beat_mask_t beats;
-    for (int bank = 0; bank < BEATS_PER_LINE; bank++) begin
-      beats[bank] = write_valid[bank] && write_tracker[bank] == tracker[INDEX_WIDTH-1:0];
-    end
-    return beats;
-  endfunction
-
   // ==========================================================================
   // Stream queue
   // ==========================================================================
 
-  // Slots are kept in arrival order with slot 0 the oldest. Only the stream
-  // on the R channel leaves, and the slots above it move down.
-  logic             [STREAM_DEPTH-1:0] slot_valid_r;
+  logic                               head_valid;
   // The port field has already routed the stream here
   /* verilator lint_off UNUSEDSIGNAL */
-  sal_read_stream_t [STREAM_DEPTH-1:0] slot_r;
+  sal_read_stream_t                   head;
   /* verilator lint_on UNUSEDSIGNAL */
-  beat_mask_t       [STREAM_DEPTH-1:0] slot_missing_r;
-  logic             [STREAM_DEPTH-1:0] slot_final_r;
-  logic             [ COUNT_WIDTH-1:0] count_r;
-  logic                                room_r;
+  logic                               head_pop;
 
-  beat_mask_t       [STREAM_DEPTH-1:0] slot_missing;
-  logic             [STREAM_DEPTH-1:0] slot_final;
-  logic             [STREAM_DEPTH-1:0] slot_ready;
-  logic             [STREAM_DEPTH-1:0] slot_in_order;
-  beat_mask_t                          push_missing;
+  logic             [COUNT_WIDTH-1:0] stream_count;
 
-  logic                                active_r;
-  slot_t                               active_slot_r;
-  logic                                pick_valid;
-  slot_t                               pick_slot;
-  slot_t                               current_slot;
-  logic                                head_valid;
-  logic                                head_pop;
-  logic                                alone;
-  /* verilator lint_off UNUSEDSIGNAL */
-  sal_read_stream_t                    head;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign o_stream_ready = count_r != COUNT_WIDTH'(STREAM_DEPTH);
-  assign o_stream_room  = room_r;
-
-  // Beats still to be written, and the tracker's collation as of last cycle
-  always_comb begin
-    for (int slot = 0; slot < STREAM_DEPTH; slot++) begin
-      slot_missing[slot] = slot_missing_r[slot] &
-          ~written_now(slot_r[slot].tracker, i_bank_write_valid, i_bank_write_tracker);
-      slot_final[slot] = i_stream_final[slot_r[slot].tracker[INDEX_WIDTH-1:0]];
-      slot_ready[slot] = slot_valid_r[slot] && slot_missing_r[slot] == '0 &&
-          (slot_final_r[slot] || !slot_r[slot].from_tracker);
-      slot_in_order[slot] = 1'b1;
-      for (int older = 0; older < slot; older++) begin
-        if (slot_valid_r[older] && slot_r[older].id == slot_r[slot].id) begin
-          slot_in_order[slot] = 1'b0;
-        end
-      end
-    end
-  end
-
-  assign push_missing = i_stream.dataless ? '0 :
-      line_beats(i_stream.first_beat, i_stream.last_beat) & ~i_stream_written &
-      ~written_now(i_stream.tracker, i_bank_write_valid, i_bank_write_tracker);
-
-  // A ready stream has all of its beats in the line and its snoops collated.
-  // The oldest ready one goes first, behind any older stream of its ID. A
-  // stream that is not ready starts only while it is alone in the queue, so
-  // a ready stream never waits behind more than one early start.
-  assign alone = count_r == COUNT_WIDTH'(1);
-
-  always_comb begin
-    pick_valid = 1'b0;
-    pick_slot  = '0;
-    for (int slot = STREAM_DEPTH - 1; slot >= 0; slot--) begin
-      if (slot_ready[slot] && slot_in_order[slot]) begin
-        pick_valid = 1'b1;
-        pick_slot  = slot_t'(slot);
-      end
-    end
-    if (!pick_valid && alone) begin
-      pick_valid = 1'b1;
-    end
-  end
-
-  assign current_slot = active_r ? active_slot_r : pick_slot;
-  assign head_valid   = active_r || pick_valid;
-  assign head         = slot_r[current_slot];
-
-  // Queue update
-  logic             [STREAM_DEPTH-1:0] slot_valid_nxt;
-  sal_read_stream_t [STREAM_DEPTH-1:0] slot_nxt;
-  beat_mask_t       [STREAM_DEPTH-1:0] slot_missing_nxt;
-  logic             [STREAM_DEPTH-1:0] slot_final_nxt;
-  logic             [ COUNT_WIDTH-1:0] count_nxt;
-
-  always_comb begin
-    for (int slot = 0; slot < STREAM_DEPTH; slot++) begin
-      if (head_pop && slot_t'(slot) >= current_slot) begin
-        if (slot + 1 < STREAM_DEPTH) begin
-          slot_valid_nxt[slot]   = slot_valid_r[slot+1];
-          slot_nxt[slot]         = slot_r[slot+1];
-          slot_missing_nxt[slot] = slot_missing[slot+1];
-          slot_final_nxt[slot]   = slot_final[slot+1];
-        end else begin
-          slot_valid_nxt[slot]   = 1'b0;
-          slot_nxt[slot]         = slot_r[slot];
-          slot_missing_nxt[slot] = '0;
-          slot_final_nxt[slot]   = 1'b0;
-        end
-      end else begin
-        slot_valid_nxt[slot]   = slot_valid_r[slot];
-        slot_nxt[slot]         = slot_r[slot];
-        slot_missing_nxt[slot] = slot_missing[slot];
-        slot_final_nxt[slot]   = slot_final[slot];
-      end
-    end
-
-    count_nxt = count_r - COUNT_WIDTH'(head_pop);
-    if (i_stream_valid) begin
-      for (int slot = 0; slot < STREAM_DEPTH; slot++) begin
-        if (COUNT_WIDTH'(slot) == count_nxt) begin
-          slot_valid_nxt[slot]   = 1'b1;
-          slot_nxt[slot]         = i_stream;
-          slot_missing_nxt[slot] = push_missing;
-          slot_final_nxt[slot]   = 1'b0;
-        end
-      end
-      count_nxt = count_nxt + 1'b1;
-    end
-  end
+  sal_fifo #(
+      .T    (sal_read_stream_t),
+      .DEPTH(STREAM_DEPTH)
+  ) u_stream_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_stream_valid),
+      .o_ready(o_stream_ready),
+      .i_data (i_stream),
+      .o_valid(head_valid),
+      .i_ready(head_pop),
+      .o_data (head),
+      .o_count(stream_count)
+  );
 
   // The table may pick a stream for this port only while the queue has room
   // for it beside the stream it may have picked in this cycle and a held
   // sal_mbd stream, so a table stream is never refused. Room is registered,
   // which takes the queue off the table's pick path.
+  logic                   room_r;
+  logic [COUNT_WIDTH-1:0] count_nxt;
+
+  assign count_nxt = stream_count + COUNT_WIDTH'(i_stream_valid && o_stream_ready) -
+      COUNT_WIDTH'(head_pop);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_valid_r <= '0;
-      count_r      <= '0;
-      room_r       <= 1'b0;
+      room_r <= 1'b0;
     end else begin
-      slot_valid_r <= slot_valid_nxt;
-      count_r      <= count_nxt;
-      room_r       <= 32'(count_nxt) + 32'(i_stream_held) + 32'(room_r) < STREAM_DEPTH;
+      room_r <= 32'(count_nxt) + 32'(i_stream_held) + 32'(room_r) < STREAM_DEPTH;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    slot_r         <= slot_nxt;
-    slot_missing_r <= slot_missing_nxt;
-    slot_final_r   <= slot_final_nxt;
-  end
+  assign o_stream_room = room_r;
 
   // ==========================================================================
   // Output register state
@@ -269,6 +146,9 @@ module sal_data_r_stream
   // Fetch of the next beat
   // ==========================================================================
 
+  logic                         active_r;
+  logic                         head_ready;
+  logic                         head_start;
   logic                         start;
   logic        [BEAT_WIDTH-1:0] next_beat_r;
   logic        [           7:0] dataless_count_r;
@@ -292,10 +172,18 @@ module sal_data_r_stream
   assign bypass_hit = i_bank_write_valid[head_beat] && !i_bank_read_busy[head_beat] &&
       i_bank_write_tracker[head_beat] == head.tracker[INDEX_WIDTH-1:0];
 
-  assign direct_load = head_valid && !replay_valid_r && !inflight_valid_r && out_free &&
-      (head.dataless || bypass_hit);
-  assign head_read = head_valid && !replay_valid_r && !head.dataless && !bypass_hit &&
-      i_fetch_written;
+  // A response is ready once its whole line is written and its snoops are
+  // collated. One that is not ready starts only while it is alone in the
+  // queue, so a ready response waits behind at most one early start, and the
+  // responses ahead of it that are not ready wait for their data side by side.
+  assign head_ready = head.dataless || !head.from_tracker ||
+      i_line_ready[head.tracker[INDEX_WIDTH-1:0]];
+  assign head_start = active_r || head_ready || stream_count == COUNT_WIDTH'(1);
+
+  assign direct_load = head_valid && head_start && !replay_valid_r && !inflight_valid_r &&
+      out_free && (head.dataless || bypass_hit);
+  assign head_read = head_valid && head_start && !replay_valid_r && !head.dataless &&
+      !bypass_hit && i_fetch_written;
   assign o_read_request = out_free && !drop && (replay_valid_r || head_read);
   assign read_fetch = o_read_request && i_read_grant;
   assign head_done = direct_load || (read_fetch && !replay_valid_r);
@@ -321,13 +209,11 @@ module sal_data_r_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r      <= 1'b0;
-      active_slot_r <= '0;
-      next_beat_r   <= '0;
+      active_r    <= 1'b0;
+      next_beat_r <= '0;
     end else if (head_done) begin
-      active_r      <= !head_last;
-      active_slot_r <= current_slot;
-      next_beat_r   <= head_beat + 1'b1;
+      active_r    <= !head_last;
+      next_beat_r <= head_beat + 1'b1;
     end
   end
 
@@ -452,46 +338,25 @@ module sal_data_r_stream
   else $error("sal_data_r_stream: replay register overwritten");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_stream_valid |-> o_stream_ready || head_pop)
+    head_valid && !head.dataless |-> head.first_beat <= head.last_beat)
+  else $error("sal_data_r_stream: stream beats out of order");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid |-> 32'(head.tracker) < NUM_TRACKERS)
+  else $error("sal_data_r_stream: tracker %0d out of range", head.tracker);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stream_valid |-> o_stream_ready)
   else $error("sal_data_r_stream: stream pushed into a full queue");
 
+  // Early start only when alone, and a started ready response has its line
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(count_r) == 32'($countones(slot_valid_r)) && (slot_valid_r & (slot_valid_r + 1'b1)) == '0)
-  else $error("sal_data_r_stream: queue slots out of order");
+    start |-> head_ready || stream_count == COUNT_WIDTH'(1))
+  else $error("sal_data_r_stream: response started early beside another");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> slot_valid_r[active_slot_r])
-  else $error("sal_data_r_stream: active stream left the queue");
-
-  for (genvar slot = 0; slot < STREAM_DEPTH; slot++) begin : g_slot_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_valid_r[slot] && !slot_r[slot].dataless |-> slot_r[slot].first_beat <= slot_r[slot].last_beat)
-    else $error("sal_data_r_stream: stream beats out of order");
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_valid_r[slot] |-> 32'(slot_r[slot].tracker) < NUM_TRACKERS)
-    else $error("sal_data_r_stream: tracker %0d out of range", slot_r[slot].tracker);
-  end
-
-  // Start order: a stream that is not ready starts only alone, and a ready
-  // stream starts ahead of every younger ready one and behind its own ID
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start |-> slot_ready[current_slot] || (count_r == COUNT_WIDTH'(1) && current_slot == '0))
-  else $error("sal_data_r_stream: stream started early beside another stream");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> slot_in_order[current_slot])
-  else $error("sal_data_r_stream: stream started ahead of an older stream of its ID");
-
-  for (genvar slot = 0; slot < STREAM_DEPTH - 1; slot++) begin : g_start_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start && slot_t'(slot) < current_slot |-> !(slot_ready[slot] && slot_in_order[slot]))
-    else $error("sal_data_r_stream: ready stream %0d passed over", slot);
-  end
-
-  // The queue's own count of missing beats agrees with the line flags
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid && !replay_valid_r && !head.dataless && slot_missing_r[current_slot] == '0
+    head_valid && head_ready && head.from_tracker && !head.dataless && !replay_valid_r
     |-> i_fetch_written)
-  else $error("sal_data_r_stream: beat counted in but not written");
+  else $error("sal_data_r_stream: ready response finds a beat not written");
 `endif
 
 endmodule
