@@ -33,20 +33,24 @@ set input_min       [expr {$output_hold - $skew_reserve}]
 set budget_table {
 }
 
-# The line buffer's stream room is a flop that the tracker table and sal_mbd
-# use in their stream picks
-lappend budget_table sal_data_buffer o_stream_room 300 \
-  {sal_tracker_table i_stream_room sal_mbd i_stream_room}
-
-# The fill READY comes from the fill register and its bank grant, and the
-# memory port passes it on to RREADY
-lappend budget_table sal_data_buffer o_fill_ready 500 \
+# The W, snoop data and fill READY of the line buffer are registered bank
+# grants, one OR from their flops
+lappend budget_table sal_data_buffer o_w_write_ready 400 \
+  {sal_ingress i_w_write_ready}
+lappend budget_table sal_data_buffer o_snoop_data_ready 400 \
+  {sal_snoop_engine i_data_ready}
+lappend budget_table sal_data_buffer o_fill_ready 400 \
   {sal_mem_port i_fill_ready}
 
-# The R done pulse is the R handshake itself, one gate from the requester's
-# RREADY. It cannot be registered because a RACK may follow in the next cycle.
-lappend budget_table sal_data_buffer o_read_done_valid 1550 \
-  {sal_tracker_table i_read_done_valid sal_mbd i_read_done_valid}
+# The drain READY is the full flag of the line buffer's drain queue
+lappend budget_table sal_data_buffer o_drain_ready 300 \
+  {sal_mem_port i_drain_ready}
+
+# Stream room and the sal_mbd stream READY leave flops of the line buffer
+lappend budget_table sal_data_buffer o_stream_room 300 \
+  {sal_tracker_table i_stream_room sal_mbd i_stream_room}
+lappend budget_table sal_data_buffer o_mbd_stream_ready 300 \
+  {sal_mbd i_stream_ready}
 
 # ============================================================================
 # Clock
