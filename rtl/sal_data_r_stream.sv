@@ -12,11 +12,11 @@ module sal_data_r_stream
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                   i_stream_valid,
-    output logic                   o_stream_ready,
-    output logic                   o_stream_room,
-    input  sal_read_stream_t       i_stream,
-    input  logic             [1:0] i_stream_pending,
+    input  logic             i_stream_valid,
+    output logic             o_stream_ready,
+    output logic             o_stream_room,
+    input  sal_read_stream_t i_stream,
+    input  logic             i_stream_held,
 
     output logic [TRACKER_WIDTH-1:0] o_fetch_tracker,
     output logic [   BEAT_WIDTH-1:0] o_fetch_beat,
@@ -36,6 +36,7 @@ module sal_data_r_stream
 
     input logic [NUM_TRACKERS-1:0] i_stream_final,
     input logic [NUM_TRACKERS-1:0] i_stream_error,
+    input logic [NUM_TRACKERS-1:0] i_line_ready,
 
     output logic           o_r_valid,
     input  logic           i_r_ready,
@@ -59,7 +60,6 @@ module sal_data_r_stream
   typedef struct packed {
     beat_meta_t            meta;
     logic [BEAT_WIDTH-1:0] bank;
-    logic                  dataless;
   } beat_entry_t;
 
   // ==========================================================================
@@ -91,9 +91,24 @@ module sal_data_r_stream
   );
 
   // The table may pick a stream for this port only while the queue has room
-  // for it beside the streams still waiting in the table and sal_mbd output
-  // registers, so a table stream is never refused.
-  assign o_stream_room = 32'(stream_count) + 32'(i_stream_pending) < STREAM_DEPTH;
+  // for it beside the stream it may have picked in this cycle and a held
+  // sal_mbd stream, so a table stream is never refused. Room is registered,
+  // which takes the queue off the table's pick path.
+  logic                   room_r;
+  logic [COUNT_WIDTH-1:0] count_nxt;
+
+  assign count_nxt = stream_count + COUNT_WIDTH'(i_stream_valid && o_stream_ready) -
+      COUNT_WIDTH'(head_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_r <= 1'b0;
+    end else begin
+      room_r <= 32'(count_nxt) + 32'(i_stream_held) + 32'(room_r) < STREAM_DEPTH;
+    end
+  end
+
+  assign o_stream_room = room_r;
 
   // ==========================================================================
   // Output register state
@@ -132,6 +147,9 @@ module sal_data_r_stream
   // ==========================================================================
 
   logic                         active_r;
+  logic                         head_ready;
+  logic                         head_start;
+  logic                         start;
   logic        [BEAT_WIDTH-1:0] next_beat_r;
   logic        [           7:0] dataless_count_r;
   logic        [BEAT_WIDTH-1:0] head_beat;
@@ -154,14 +172,23 @@ module sal_data_r_stream
   assign bypass_hit = i_bank_write_valid[head_beat] && !i_bank_read_busy[head_beat] &&
       i_bank_write_tracker[head_beat] == head.tracker[INDEX_WIDTH-1:0];
 
-  assign direct_load = head_valid && !replay_valid_r && !inflight_valid_r && out_free &&
-      (head.dataless || bypass_hit);
-  assign head_read = head_valid && !replay_valid_r && !head.dataless && !bypass_hit &&
-      i_fetch_written;
+  // A response is ready once its whole line is written and its snoops are
+  // collated. One that is not ready starts only while it is alone in the
+  // queue, so a ready response waits behind at most one early start, and the
+  // responses ahead of it that are not ready wait for their data side by side.
+  assign head_ready = head.dataless || !head.from_tracker ||
+      i_line_ready[head.tracker[INDEX_WIDTH-1:0]];
+  assign head_start = active_r || head_ready || stream_count == COUNT_WIDTH'(1);
+
+  assign direct_load = head_valid && head_start && !replay_valid_r && !inflight_valid_r &&
+      out_free && (head.dataless || bypass_hit);
+  assign head_read = head_valid && head_start && !replay_valid_r && !head.dataless &&
+      !bypass_hit && i_fetch_written;
   assign o_read_request = out_free && !drop && (replay_valid_r || head_read);
   assign read_fetch = o_read_request && i_read_grant;
   assign head_done = direct_load || (read_fetch && !replay_valid_r);
   assign head_pop = head_done && head_last;
+  assign start = head_done && !active_r;
 
   always_comb begin
     logic error;
@@ -175,7 +202,6 @@ module sal_data_r_stream
     head_entry.meta.resp.resp = error ? RESP_SLVERR : head.resp;
     head_entry.meta.last = head_last;
     head_entry.bank = head_beat;
-    head_entry.dataless = head.dataless;
     head_entry.meta.tracker = head.tracker;
     head_entry.meta.from_tracker = head.from_tracker;
     head_entry.meta.gated = head.from_tracker && head_last;
@@ -230,14 +256,12 @@ module sal_data_r_stream
   logic                         out_load;
   beat_entry_t                  out_next;
   logic        [BEAT_WIDTH-1:0] load_bank;
-  logic                         load_dataless;
   beat_meta_t                   out_meta_next;
   logic                         out_release;
 
-  assign out_load      = load_return || direct_load;
-  assign out_next      = load_return ? inflight_r : head_entry;
-  assign load_bank     = out_next.bank;
-  assign load_dataless = out_next.dataless;
+  assign out_load  = load_return || direct_load;
+  assign out_next  = load_return ? inflight_r : head_entry;
+  assign load_bank = out_next.bank;
 
   // A gated last beat takes its tracker's error as the gate opens, because a
   // snoop error without data can arrive after the beat was fetched
@@ -269,12 +293,14 @@ module sal_data_r_stream
     end
   end
 
+  // A dataless beat carries whatever the bank drives, since its data is
+  // undefined on the port
   always_ff @(posedge i_clk) begin
     if (out_load || !out_open_r) begin
       out_r <= out_meta_next;
     end
     if (out_load) begin
-      out_data_r <= load_dataless ? '0 : i_bank_data[load_bank];
+      out_data_r <= i_bank_data[load_bank];
     end
   end
 
@@ -318,6 +344,19 @@ module sal_data_r_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid |-> 32'(head.tracker) < NUM_TRACKERS)
   else $error("sal_data_r_stream: tracker %0d out of range", head.tracker);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stream_valid |-> o_stream_ready)
+  else $error("sal_data_r_stream: stream pushed into a full queue");
+
+  // Early start only when alone, and a started ready response has its line
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start |-> head_ready || stream_count == COUNT_WIDTH'(1))
+  else $error("sal_data_r_stream: response started early beside another");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid && head_ready && head.from_tracker && !head.dataless && !replay_valid_r
+    |-> i_fetch_written)
+  else $error("sal_data_r_stream: ready response finds a beat not written");
 `endif
 
 endmodule
