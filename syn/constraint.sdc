@@ -41,34 +41,6 @@ if {[info exists ::env(SDC_FILE)]} {
   source [file join [file dirname [info script]] budget_table.tcl]
 }
 
-# The domain mask leaves sal_regs straight from in_domain_r, and the free-way
-# pick of the snoop filter needs more than the default share behind it
-lappend budget_table sal_regs o_in_domain 350 {
-  sal_tracker_table i_in_domain
-  sal_snoop_filter  i_in_domain
-  sal_snoop_engine  i_in_domain
-  sal_mbd           i_in_domain
-}
-
-# The W, snoop data and fill READY of the line buffer are registered bank
-# grants, one OR from their flops
-lappend budget_table sal_data_buffer o_w_write_ready 400 \
-  {sal_ingress i_w_write_ready}
-lappend budget_table sal_data_buffer o_snoop_data_ready 400 \
-  {sal_snoop_engine i_data_ready}
-lappend budget_table sal_data_buffer o_fill_ready 400 \
-  {sal_mem_port i_fill_ready}
-
-# The drain READY is the full flag of the line buffer's drain queue
-lappend budget_table sal_data_buffer o_drain_ready 300 \
-  {sal_mem_port i_drain_ready}
-
-# Stream room and the sal_mbd stream READY leave flops of the line buffer
-lappend budget_table sal_data_buffer o_stream_room 300 \
-  {sal_tracker_table i_stream_room sal_mbd i_stream_room}
-lappend budget_table sal_data_buffer o_mbd_stream_ready 300 \
-  {sal_mbd i_stream_ready}
-
 # ============================================================================
 # Clock
 # ============================================================================
