@@ -114,3 +114,7 @@ export POST_FINAL_REPORT_TCL = $(SAL_ROOT)/syn/layout_checks.tcl
 # the port paths. Placement density stays at the platform's value.
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# Hold is repaired with a margin, because the repair at the slow corner
+# leaves paths a picosecond or two short at the fast one
+export HOLD_SLACK_MARGIN ?= 25
