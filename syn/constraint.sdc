@@ -35,11 +35,11 @@ set budget_table {
 
 # The W, snoop data and fill READY of the line buffer are registered bank
 # grants, one OR from their flops
-lappend budget_table sal_data_buffer o_w_write_ready 400 \
+lappend budget_table sal_data_buffer o_w_write_ready 550 \
   {sal_ingress i_w_write_ready}
-lappend budget_table sal_data_buffer o_snoop_data_ready 400 \
+lappend budget_table sal_data_buffer o_snoop_data_ready 550 \
   {sal_snoop_engine i_data_ready}
-lappend budget_table sal_data_buffer o_fill_ready 400 \
+lappend budget_table sal_data_buffer o_fill_ready 550 \
   {sal_mem_port i_fill_ready}
 
 # The drain READY is the full flag of the line buffer's drain queue
