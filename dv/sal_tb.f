@@ -18,6 +18,7 @@ dv/tests/sal_mutant_test_pkg.sv
 dv/tests/sal_review3_test_pkg.sv
 dv/tests/sal_stress_test_pkg.sv
 dv/tests/sal_progress_test_pkg.sv
+dv/tests/sal_review4_test_pkg.sv
 dv/tests/sal_one_way_test_pkg.sv
 dv/tests/sal_gate_test_pkg.sv
 dv/tb/sal_tb.sv

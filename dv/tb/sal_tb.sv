@@ -290,6 +290,7 @@ module sal_tb
       if (!found) sal_mutant_test_pkg::run_mutant_test(test_name, env, found);
       if (!found) sal_stress_test_pkg::run_stress_test(test_name, env, found);
       if (!found) sal_progress_dvm_test_pkg::run_progress_dvm_test(test_name, env, found);
+      if (!found) sal_review4_test_pkg::run_review4_test(test_name, env, found);
       if (!found) sal_one_way_test_pkg::run_one_way_test(test_name, env, SF_WAYS, found);
       if (!found) sal_gate_test_pkg::run_gate_test(test_name, env, found);
       if (!found) sal_test_pkg::run_test(test_name, env);

@@ -57,6 +57,7 @@ class sal_tb_cluster extends sal_tb_requester;
   int               clean_data_percent                    = 70;
   int               snoop_delay_min                       = 1;
   int               snoop_delay_max                       = 8;
+  int               dvm_snoop_delay                       = -1;
   int               ac_ready_percent                      = 100;
   int               cd_valid_percent                      = 100;
 
@@ -102,6 +103,12 @@ class sal_tb_cluster extends sal_tb_requester;
   bit               stray_cr_driven;
   bit               stray_cd_driven;
 
+  // Requester rule 9: the Sync that counts, its SNP_DVM_COMPLETE and the
+  // Syncs submitted while it counts
+  sal_tb_request    sync_open;
+  sal_tb_snoop      sync_finish;
+  sal_tb_request    sync_held             [           $];
+
   function new(sal_tb_env env, int port, bit [63:0] seed);
     super.new(env, port, seed);
     op_weight[OP_READ_SHARED] = 4;
@@ -119,13 +126,55 @@ class sal_tb_cluster extends sal_tb_requester;
     cd_queue.delete();
     complete_waiting.delete();
     complete_due.delete();
+    sync_held.delete();
+    sync_open      = null;
+    sync_finish    = null;
     ac_valid_since = -1;
   endfunction
 
   virtual function bit busy();
     return outstanding() != 0 || rack_queue.size() != 0 || wack_queue.size() != 0 ||
            snoops.size() != 0 || cd_queue.size() != 0 || stray_cr != 0 || stray_cd != 0 ||
-           stray_wack != 0 || complete_waiting.size() != 0;
+           stray_wack != 0 || complete_waiting.size() != 0 || sync_held.size() != 0;
+  endfunction
+
+  // ==========================================================================
+  // DVM Sync rule
+  // ==========================================================================
+
+  // A Sync counts until the later of its R handshake and the CR handshake of
+  // its SNP_DVM_COMPLETE. A Sync refused with an error gets no
+  // SNP_DVM_COMPLETE, so it stops counting at its R.
+  function bit sync_counts();
+    if (sync_open == null) return 1'b0;
+    if (!sync_open.done) return 1'b1;
+    if (sync_open.read_resp.resp != RESP_OKAY) return 1'b0;
+    return sync_finish == null || !sync_finish.cr_taken;
+  endfunction
+
+  function longint sync_end_edge();
+    if (sync_open == null || sync_counts()) return -1;
+    if (sync_finish == null || sync_finish.cr_edge < sync_open.done_edge)
+      return sync_open.done_edge;
+    return sync_finish.cr_edge;
+  endfunction
+
+  // A Sync submitted while another counts waits here. One marked as
+  // rejected is a deliberate second Sync and goes out at once.
+  function bit sync_queued();
+    foreach (ar_queue[index])
+    if (ar_queue[index].opcode == OP_DVM_SYNC && !ar_queue[index].rejected) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  virtual function void submit(sal_tb_request request);
+    if (request.opcode == OP_DVM_SYNC && !request.rejected &&
+        (sync_counts() || sync_queued() || sync_held.size() != 0)) begin
+      request.submit_edge = current_edge;
+      sync_held.push_back(request);
+      return;
+    end
+    super.submit(request);
   endfunction
 
   // ==========================================================================
@@ -246,6 +295,14 @@ class sal_tb_cluster extends sal_tb_requester;
   virtual function void on_issue(sal_tb_request request);
     if (request.rejected) return;
     check_barrier_rule(request);
+    if (request.opcode == OP_DVM_SYNC) begin
+      if (sync_counts())
+        tb_fail($sformatf(
+                "%s: %s issued while %s still counts", name, request.describe(),
+                sync_open.describe()));
+      sync_open   = request;
+      sync_finish = null;
+    end
     if (request.opcode inside {OP_READ_ONCE, OP_READ_NO_SNOOP})
       request.window = env.ref_model.open_window(request.line);
     if (request.opcode inside {OP_WRITE_UNIQUE, OP_WRITE_LINE_UNIQUE, OP_WRITE_NO_SNOOP})
@@ -463,6 +520,10 @@ class sal_tb_cluster extends sal_tb_requester;
     ac_valid_since    = -1;
 
     tb_trace($sformatf("%s: %s accepted", name, snoop.describe()));
+    if (snoop.op inside {SNP_DVM_MESSAGE, SNP_DVM_SYNC, SNP_DVM_COMPLETE} && dvm_snoop_delay >= 0)
+      snoop.due_edge = current_edge + longint'(dvm_snoop_delay);
+    if (snoop.op == SNP_DVM_COMPLETE && sync_open != null && sync_finish == null)
+      sync_finish = snoop;
     check_snoop(snoop, ac);
     snoops.push_back(snoop);
     if (keep_snoop_log) snoop_log.push_back(snoop);
@@ -624,7 +685,9 @@ class sal_tb_cluster extends sal_tb_requester;
   endfunction
 
   // The ID is drawn when the DVM Complete is sent, against the reads open
-  // then. With complete_first it passes every AR request not yet presented.
+  // then. With complete_first it passes every AR request not yet presented
+  // but stays behind earlier DVM Completes, which go in AC order of their
+  // SNP_DVM_SYNC (requester rule 9).
   function void send_complete(sal_tb_request request);
     int place;
 
@@ -633,6 +696,7 @@ class sal_tb_cluster extends sal_tb_requester;
     if (!complete_first) return;
     void'(ar_queue.pop_back());
     place = (ar_queue.size() != 0 && ar_queue[0].addr_valid_edge >= 0) ? 1 : 0;
+    while (place < ar_queue.size() && ar_queue[place].opcode == OP_DVM_COMPLETE) place++;
     ar_queue.insert(place, request);
   endfunction
 
@@ -691,6 +755,10 @@ class sal_tb_cluster extends sal_tb_requester;
     bit                    cd_open;
 
     if (traffic_enable || stream_enable) generate_traffic();
+    if (sync_held.size() != 0 && !sync_counts() && !sync_queued()) begin
+      sal_tb_request request = sync_held.pop_front();
+      super.submit(request);
+    end
     while (complete_waiting.size() != 0 && complete_due[0] <= current_edge) begin
       void'(complete_due.pop_front());
       send_complete(complete_waiting.pop_front());

@@ -13,6 +13,8 @@ class sal_tb_mem_read;
   longint                        valid_edge;
   longint                        accept_edge;
   longint                        due_edge;
+  longint                        beat_due_edge   [BEATS_PER_LINE];
+  longint                        last_beat_edge  = -1;
 endclass
 
 class sal_tb_mem_write;
@@ -50,6 +52,8 @@ class sal_tb_memory;
   bit              aw_waits_for_w;
   bit              interleave;
   bit              b_reorder;
+  int              beat_spread_latency;
+  int              beat_spread_percent                                = 100;
   int              read_ids                                           = 32;
   int              write_ids                                          = 16;
 
@@ -190,11 +194,29 @@ class sal_tb_memory;
     if (reads[port][index].id == read.id) previous_due = reads[port][index].due_edge;
     read.due_edge = current_edge + longint'(read_latency());
     if (read.due_edge <= previous_due) read.due_edge = previous_due + 1;
+    spread_beats(read);
 
     tb_trace($sformatf("memory %0d read line 0x%0h id %0d", port, read.line, read.id));
     reads[port].push_back(read);
     read_log.push_back(read);
     reads_accepted++;
+  endfunction
+
+  // With beat_spread_latency set, the first beat of beat_spread_percent of
+  // the reads is due after the read latency and the last one that many
+  // cycles after AR, with the beats between at random edges. Otherwise every
+  // beat is due with the first.
+  function void spread_beats(sal_tb_mem_read read);
+    longint last_due = read.accept_edge + longint'(beat_spread_latency);
+    bit     spread = beat_spread_latency != 0 && rng.chance(beat_spread_percent);
+    read.beat_due_edge[0] = read.due_edge;
+    for (int beat = 1; beat < read.beats; beat++) begin
+      longint earliest = read.beat_due_edge[beat-1];
+      longint latest = last_due - longint'(read.beats) + longint'(beat) + 1;
+      if (!spread || latest <= earliest) read.beat_due_edge[beat] = earliest;
+      else if (beat == read.beats - 1) read.beat_due_edge[beat] = latest;
+      else read.beat_due_edge[beat] = earliest + longint'(rng.below(int'(latest - earliest) + 1));
+    end
   endfunction
 
   function void accept_write(int port, sal_mem_aw_t aw);
@@ -249,6 +271,7 @@ class sal_tb_memory;
     read.beats_sent++;
     read_beats++;
     if (read.beats_sent == read.beats) begin
+      read.last_beat_edge = current_edge;
       read_id_busy[port].delete(int'(read.id));
       reads[port].delete(current_read[port]);
     end
@@ -292,7 +315,8 @@ class sal_tb_memory;
         bit older_same_id = 1'b0;
         for (int older = 0; older < index; older++)
         if (reads[port][older].id == reads[port][index].id) older_same_id = 1'b1;
-        if (!older_same_id && reads[port][index].due_edge <= current_edge)
+        if (!older_same_id &&
+            reads[port][index].beat_due_edge[reads[port][index].beats_sent] <= current_edge)
           candidates.push_back(index);
       end
       current_read[port] = -1;

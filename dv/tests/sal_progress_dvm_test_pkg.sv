@@ -298,16 +298,38 @@ package sal_progress_dvm_test_pkg;
   // Slow cluster and the snoops of the others
   // ==========================================================================
 
+  // The I/O ReadOnce stream of the first run, replayed in the second so that
+  // both runs carry the same I/O load
+  class sal_io_script;
+    longint      offset[$];
+    int          io    [$];
+    line_t       line  [$];
+    bit    [7:0] id    [$];
+  endclass
+
   class sal_rate_run;
     sal_tb_env     env;
     sal_tb_rng     rng;
+    sal_io_script  script;
+    bit            replay;
+    int            position;
     bit            enable;
+    longint        start_edge = -1;
     sal_tb_request requests[$];
     int unsigned   slow_full;
 
-    function new(sal_tb_env env);
-      this.env = env;
-      this.rng = new(env.seed, 40);
+    function new(sal_tb_env env, sal_io_script script, bit replay);
+      this.env    = env;
+      this.rng    = new(env.seed, 40);
+      this.script = script;
+      this.replay = replay;
+    endfunction
+
+    function void io_submit(int io, line_t line, bit [7:0] id);
+      sal_tb_request request = new(env.io[io].port, OP_READ_ONCE, line);
+      request.id = id;
+      env.io[io].submit(request);
+      requests.push_back(request);
     endfunction
 
     // Each I/O port keeps IO_OUTSTANDING ReadOnce requests on its own half
@@ -316,17 +338,25 @@ package sal_progress_dvm_test_pkg;
       sal_tb_io_master master = env.io[io];
       int              half = SLOW_LINES / 2;
       for (int index = 0; index < half; index++) begin
-        line_t         line = SLOW_BASE + LINE_ADDR_WIDTH'(io * half + index);
-        sal_tb_request request;
-        int            id;
+        line_t line = SLOW_BASE + LINE_ADDR_WIDTH'(io * half + index);
+        int    id;
         if (master.outstanding() >= IO_OUTSTANDING) return;
         if (reads_line(master, line)) continue;
         id = master.free_id(IO_OUTSTANDING);
         if (id < 0) return;
-        request    = new(master.port, OP_READ_ONCE, line);
-        request.id = 8'(id);
-        master.submit(request);
-        requests.push_back(request);
+        io_submit(io, line, 8'(id));
+        script.offset.push_back(current_edge - start_edge);
+        script.io.push_back(io);
+        script.line.push_back(line);
+        script.id.push_back(8'(id));
+      end
+    endfunction
+
+    function void io_replay();
+      while (position < script.offset.size() &&
+             script.offset[position] <= current_edge - start_edge) begin
+        io_submit(script.io[position], script.line[position], script.id[position]);
+        position++;
       end
     endfunction
 
@@ -351,31 +381,40 @@ package sal_progress_dvm_test_pkg;
       forever begin
         env.wait_edges(1);
         if (!enable) continue;
+        if (start_edge < 0) start_edge = current_edge;
         if (env.cluster[3].snoops_in_flight() == SNOOPS_IN_FLIGHT) slow_full++;
-        for (int io = 0; io < 2; io++) io_step(io);
+        if (replay) io_replay();
+        else for (int io = 0; io < 2; io++) io_step(io);
         for (int index = 0; index < 2; index++) cluster_step(index);
       end
     endtask
   endclass
 
-  // One run from reset with C3 answering after the given delay. Returns the
-  // requests of C0 and C1 completed in the window and the worst ratio of a
-  // request's time to its bound, in percent.
-  task automatic rate_run(sal_tb_env env, int slow_delay, output int completed);
-    sal_rate_run   traffic = new(env);
+  typedef struct {
+    int     completed;
+    int     slow_full;
+    int     answered;
+    longint worst;
+    int     bound;
+  } rate_result_t;
+
+  // One run from reset with C3 answering after the given delay. Bound
+  // failures are collected, not raised, so that both runs finish and every
+  // figure is printed before the test fails.
+  task automatic rate_run(sal_tb_env env, int slow_delay, sal_io_script script, bit replay,
+                         output rate_result_t result, ref string failures[$]);
+    sal_rate_run   traffic = new(env, script, replay);
     sal_tb_request takes   [$];
     terms_t        terms = hammer_terms();
     longint        window_start;
     longint        window_end;
-    longint        worst;
-    int            bound;
     int            snoops_before;
 
     terms.lines        = SLOW_LINES + SHARED_LINES;
     terms.memory_lines = SLOW_LINES + SHARED_LINES;
     terms.outstanding  = IO_OUTSTANDING;
     terms.dvm_traffic  = 1'b0;
-    bound              = line_bound(terms);
+    result.bound       = line_bound(terms);
     start(env);
     env.memory.fast             = 1'b1;
     env.memory.fast_latency_max = HAMMER_MEMORY_LATENCY;
@@ -411,52 +450,94 @@ package sal_progress_dvm_test_pkg;
     traffic.enable = 1'b0;
     env.wait_idle();
 
-    completed = 0;
-    worst     = 0;
+    result.completed = 0;
+    result.worst     = 0;
     foreach (traffic.requests[index]) begin
       sal_tb_request request = traffic.requests[index];
-      check_bound(request, bound, "snoop_slow_cluster");
-      if (latency(request) > worst) worst = latency(request);
+      if (!request.done) begin
+        failures.push_back($sformatf("C3 after %0d: %s got no response", slow_delay,
+                                     request.describe()));
+        continue;
+      end
+      if (latency(request) > result.worst) result.worst = latency(request);
+      if (latency(request) > longint'(result.bound))
+        failures.push_back($sformatf(
+                           "C3 after %0d: %s took %0d cycles from its first VALID, bound %0d",
+                           slow_delay,
+                           request.describe(),
+                                  latency(request),
+                                  result.bound
+                                  ));
       if (request.port < 2 && request.done_edge >= window_start && request.done_edge < window_end)
-        completed++;
+        result.completed++;
     end
+    result.slow_full = traffic.slow_full;
+    result.answered  = env.cluster[3].snoops_answered - snoops_before;
     tb_note($sformatf(
             "C3 answering after %0d cycles: C0 and C1 completed %0d in %0d cycles, C3 answered %0d snoops with %0d in flight for %0d cycles, slowest request %0d cycles, bound %0d",
             slow_delay,
-            completed,
+            result.completed,
             RATE_WINDOW,
-            env.cluster[3].snoops_answered - snoops_before,
+            result.answered,
             SNOOPS_IN_FLIGHT,
-            traffic.slow_full,
-            worst,
-            bound
+            result.slow_full,
+            result.worst,
+            result.bound
             ));
-    if (slow_delay > 1 && 100 * traffic.slow_full < SLOW_FULL_PERCENT * RATE_WINDOW)
-      tb_fail($sformatf(
-              "C3 had %0d snoops in flight for only %0d of %0d cycles, so the case was not shown",
-              SNOOPS_IN_FLIGHT,
-              traffic.slow_full,
-              RATE_WINDOW
-              ));
   endtask
 
+  // C3 answers every snoop at the 32-cycle limit while the I/O ports read
+  // its lines and C0 and C1 work on lines of their own. C0 and C1 must
+  // complete as many requests in the window, within RATE_TOLERANCE, as in a
+  // second run in which C3 answers at once. The second run replays the I/O
+  // requests of the first at the same cycles, because an I/O stream that
+  // follows its responses runs about twice as fast against a fast C3 and
+  // loads the block more.
   task automatic test_snoop_slow_cluster(sal_tb_env env);
-    int slow_completed;
-    int fast_completed;
-    int difference;
+    sal_io_script script = new();
+    rate_result_t slow;
+    rate_result_t fast;
+    string        failures      [$];
+    string        bound_failures[$];
+    int           difference;
+    int           share;
+    int           difference_tenths;
 
-    rate_run(env, HAMMER_SNOOP_LATENCY, slow_completed);
-    rate_run(env, 1, fast_completed);
-    difference = fast_completed > slow_completed ? fast_completed - slow_completed :
-        slow_completed - fast_completed;
-    if (fast_completed == 0) tb_fail("C0 and C1 completed nothing in the run with a fast C3");
-    if (100 * difference > RATE_TOLERANCE * fast_completed)
-      tb_fail($sformatf(
-              "C0 and C1 completed %0d requests with C3 slow and %0d with C3 fast, over %0d%%",
-              slow_completed,
-              fast_completed,
-              RATE_TOLERANCE
-              ));
+    rate_run(env, HAMMER_SNOOP_LATENCY, script, 1'b0, slow, bound_failures);
+    rate_run(env, 1, script, 1'b1, fast, bound_failures);
+
+    // Figures of both runs
+    difference = fast.completed - slow.completed;
+    if (difference < 0) difference = -difference;
+    share = 1000 * slow.slow_full / RATE_WINDOW;
+    difference_tenths = fast.completed == 0 ? 1000 : 1000 * difference / fast.completed;
+    $display(
+        "SNOOP_SLOW_CLUSTER full_share=%0d.%0d%% (%0d of %0d cycles, needs %0d%%) slow_completed=%0d fast_completed=%0d difference=%0d.%0d%% (limit %0d%%) slowest_slow=%0d slowest_fast=%0d bound=%0d",
+        share / 10, share % 10, slow.slow_full, RATE_WINDOW, SLOW_FULL_PERCENT, slow.completed,
+        fast.completed, difference_tenths / 10, difference_tenths % 10, RATE_TOLERANCE,
+        slow.worst, fast.worst, slow.bound);
+
+    // Checks, in order of the case they depend on
+    if (100 * slow.slow_full < SLOW_FULL_PERCENT * RATE_WINDOW)
+      failures.push_back($sformatf(
+                         "C3 had %0d snoops in flight for only %0d of %0d cycles, so the case was not shown",
+                         SNOOPS_IN_FLIGHT,
+                         slow.slow_full,
+                         RATE_WINDOW
+                         ));
+    if (fast.completed == 0)
+      failures.push_back("C0 and C1 completed nothing in the run with a fast C3");
+    else if (100 * difference > RATE_TOLERANCE * fast.completed)
+      failures.push_back($sformatf(
+                         "C0 and C1 completed %0d requests with C3 slow and %0d with C3 fast, over %0d%%",
+                         slow.completed,
+                         fast.completed,
+                         RATE_TOLERANCE
+                         ));
+    foreach (bound_failures[index]) failures.push_back(bound_failures[index]);
+    foreach (failures[index]) tb_note(failures[index]);
+    if (failures.size() != 0)
+      tb_fail($sformatf("%0d checks failed, the first: %s", failures.size(), failures[0]));
     env.finish();
   endtask
 
