@@ -30,10 +30,6 @@ package sal_review4_test_pkg;
   localparam int MEMORY_LATENCY = 32;  // L_M, AR to the last R beat
   localparam int ACK_DELAY = 4;  // L_A
 
-  // Wait of a beat at a line buffer bank, R and W
-  localparam int BANK_READ_WAIT = 8;
-  localparam int BANK_WRITE_WAIT = 12;
-
   // Second Sync window of section 4.8, t_B - 2 before either end event
   localparam int SYNC_WINDOW = 16;
 
@@ -75,11 +71,15 @@ package sal_review4_test_pkg;
   // ==========================================================================
 
   // Section 6.2 with the hammer terms: K = 8, K_M = 10, L_S = L_M = 32,
-  // O = 8 and L_A = 4 give S = 286 and T(0), T(1), T(2) of Table 28.
+  // O = 8 and L_A = 4 give S = 576 and T(0), T(1), T(2) of Table 28.
   localparam int SNOOP_LATENCY = 32;
   localparam int IO_LINE_LIMIT = 1;
-  localparam int HAMMER_SERVICE = 286;
-  localparam int HAMMER_BOUND[3] = '{2078, 4092, 6106};
+  localparam int HAMMER_SERVICE = 576;
+  localparam int HAMMER_BOUND[3] = '{4130, 8174, 12218};
+
+  // Bank waits b_W and b_R
+  localparam int WRITE_BANK_WAIT = NUM_PORTS + NUM_CLUSTERS + 2;
+  localparam int READ_BANK_WAIT = NUM_PORTS + 2 - 1;
 
   function automatic int larger(int first, int second);
     return first > second ? first : second;
@@ -92,24 +92,38 @@ package sal_review4_test_pkg;
 
   // t_Q
   function automatic int slot_wait();
-    return MEMORY_LATENCY + BEATS_PER_LINE;
+    return MEMORY_LATENCY + BEATS_PER_LINE + READ_BANK_WAIT + 1;
+  endfunction
+
+  // t_K
+  function automatic int line_write();
+    return BEATS_PER_LINE * WRITE_BANK_WAIT;
+  endfunction
+
+  // t_C for a response whose hold ends after the given time
+  function automatic int hold_time(int wait_for_data);
+    return wait_for_data + line_write() + BEATS_PER_LINE * READ_BANK_WAIT;
   endfunction
 
   // S
   function automatic int service_time(int lines, int memory_lines, int outstanding);
     int filter_op = 3 + 2 * (lines - 1);
     int snoop_round = (lines - 1) + 2 + SNOOP_LATENCY;
-    int memory_access = BEATS_PER_LINE * (memory_lines - 1) + 6 + MEMORY_LATENCY;
-    int hold = larger(snoop_round, MEMORY_LATENCY);
-    return filter_op + larger(2 * snoop_round, MEMORY_LATENCY) + slot_wait() + memory_access +
-        hold + 4 * outstanding + ACK_DELAY;
+    int memory_access = (BEATS_PER_LINE + READ_BANK_WAIT) * (memory_lines - 1) + 7 +
+        READ_BANK_WAIT + MEMORY_LATENCY;
+    int other_responses = outstanding * (BEATS_PER_LINE + READ_BANK_WAIT);
+    return filter_op + larger(
+        2 * snoop_round, MEMORY_LATENCY
+    ) + line_write() + slot_wait() + memory_access + hold_time(
+        larger(snoop_round, MEMORY_LATENCY)
+    ) + other_responses + ACK_DELAY;
   endfunction
 
   // T(m) = W + t_A + t_Q + m x (t_A + (N + 1) x S) + (N + 1) x S
   function automatic int bound_of(int held_behind, int lines, int memory_lines, int outstanding);
     int predecessors = (NUM_CLUSTERS - 1) + NUM_IO_PORTS * IO_LINE_LIMIT;
     int line_rounds = (predecessors + 1) * service_time(lines, memory_lines, outstanding);
-    int register_wait = 2 * admission_wait() + 4;
+    int register_wait = 2 * admission_wait() + BEATS_PER_LINE + WRITE_BANK_WAIT;
     return register_wait + admission_wait() + slot_wait() +
         held_behind * (admission_wait() + line_rounds) + line_rounds;
   endfunction
@@ -119,12 +133,15 @@ package sal_review4_test_pkg;
     if (service != HAMMER_SERVICE)
       tb_fail($sformatf("the bound formula gives S = %0d, not %0d", service, HAMMER_SERVICE));
     for (int held_behind = 0; held_behind < 3; held_behind++)
-    if (bound_of(held_behind, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING) !=
-        HAMMER_BOUND[held_behind])
+    if (bound_of(
+            held_behind, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING
+        ) != HAMMER_BOUND[held_behind])
       tb_fail($sformatf(
               "the bound formula gives T(%0d) = %0d, not %0d",
               held_behind,
-              bound_of(held_behind, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING),
+              bound_of(
+                  held_behind, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING
+              ),
               HAMMER_BOUND[held_behind]
               ));
   endfunction
@@ -174,8 +191,8 @@ package sal_review4_test_pkg;
   // can start before its data is all in, and returns the other reads whole,
   // so a younger response can be ready before an older one. A response whose
   // data is all in may then wait behind at most one started response, for
-  // that response's remaining beats, plus the beats of whole responses ahead
-  // of it and the bank wait of one beat.
+  // one hold of section 6.2, plus the beats of ready responses ahead of it
+  // and the bank waits of its own data.
   task automatic test_review4_ready_behind_started(sal_tb_env env);
     sal_tb_rng rng = new(env.seed, 700);
     longint    worst_wait = 0;
@@ -234,7 +251,8 @@ package sal_review4_test_pkg;
           if (started[other]) started_ahead++;
           else ready_ahead++;
         end
-        limit = MEMORY_LATENCY + FORWARD_LATENCY + BANK_READ_WAIT + BEATS_PER_LINE * ready_ahead;
+        limit = FORWARD_LATENCY + WRITE_BANK_WAIT + hold_time(MEMORY_LATENCY) + READ_BANK_WAIT +
+            (BEATS_PER_LINE + READ_BANK_WAIT) * ready_ahead;
         measured++;
         if (started_ahead != 0) reached++;
         if (started_ahead > worst_started) worst_started = started_ahead;
@@ -581,9 +599,10 @@ package sal_review4_test_pkg;
   task automatic fill_snoop_slots(sal_tb_env env, ref sal_tb_request reads[$]);
     longint start_edge;
     for (int index = 0; index < ROOM_LINES; index++) begin
-      int            io = index % NUM_IO_PORTS;
-      sal_tb_request request = new_request(io_port(io), OP_READ_ONCE,
-                                           ROOM_BASE + line_t'(index), 8'(index / NUM_IO_PORTS));
+      int io = index % NUM_IO_PORTS;
+      sal_tb_request request = new_request(
+          io_port(io), OP_READ_ONCE, ROOM_BASE + line_t'(index), 8'(index / NUM_IO_PORTS)
+      );
       env.io[io].submit(request);
       reads.push_back(request);
     end
