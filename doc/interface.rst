@@ -2062,7 +2062,7 @@ effect. Reserved bits read 0 and ignore writes. Table 30 gives the map.
    * - 0x000
      - ID
      - RO
-     - Block identifier
+     - Block code and release
    * - 0x004
      - CONFIG
      - RO
@@ -2119,10 +2119,20 @@ Table 31 gives the register fields.
      - Reset
      - Meaning
    * - ID
-     - 31:0
-     - id
-     - 0x5341_0100
-     - Fixed value
+     - 7:0
+     - minor
+     - 0
+     - Minor release number
+   * - ID
+     - 15:8
+     - major
+     - 1
+     - Major release number
+   * - ID
+     - 31:16
+     - block
+     - 0x5341
+     - Block code (ASCII "SA")
    * - CONFIG
      - 3:0
      - clusters
@@ -2214,6 +2224,8 @@ Table 31 gives the register fields.
      - 0
      - An error was logged. Write 1 to clear.
 
+``ID`` reads 0x5341_0100 in release 1.0. Software should check the block code
+and the major release and accept any minor release.
 ``CONFIG`` reads 0x100B_4034 at full size and 0x1008_1034 at layout size. An
 error in the same cycle as a clear of the log is logged as the first error
 after the clear. ``o_interrupt`` is the AND of IRQ_STATUS bit 0 and

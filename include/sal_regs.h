@@ -37,6 +37,22 @@
 #define SAL_CLUSTER_EN_RESET(clusters)  ((1u << (clusters)) - 1u)
 
 /* ============================================================================
+ * ID (read-only, block code and release)
+ * ============================================================================ */
+
+#define SAL_ID_MINOR_SHIFT              0u
+#define SAL_ID_MINOR_MASK               0x000000FFu
+#define SAL_ID_MAJOR_SHIFT              8u
+#define SAL_ID_MAJOR_MASK               0x0000FF00u
+#define SAL_ID_BLOCK_SHIFT              16u
+#define SAL_ID_BLOCK_MASK               0xFFFF0000u
+
+/* Release 1.0 of block 0x5341 ("SA") */
+#define SAL_ID_BLOCK                    0x5341u
+#define SAL_ID_MAJOR                    1u
+#define SAL_ID_MINOR                    0u
+
+/* ============================================================================
  * CONFIG (read-only, build parameters)
  * ============================================================================ */
 
@@ -46,13 +62,16 @@
 #define SAL_CONFIG_IO_PORTS_MASK        0x000000F0u
 #define SAL_CONFIG_TRACKERS_SHIFT       8u
 #define SAL_CONFIG_TRACKERS_MASK        0x0000FF00u
-#define SAL_CONFIG_SF_SET_BITS_SHIFT    16u
-#define SAL_CONFIG_SF_SET_BITS_MASK     0x001F0000u
-#define SAL_CONFIG_SF_WAYS_SHIFT        24u
-#define SAL_CONFIG_SF_WAYS_MASK         0x1F000000u
+#define SAL_CONFIG_SETS_LOG2_SHIFT      16u
+#define SAL_CONFIG_SETS_LOG2_MASK       0x001F0000u
+#define SAL_CONFIG_WAYS_SHIFT           24u
+#define SAL_CONFIG_WAYS_MASK            0x1F000000u
 
 /* Full-size build: 4 clusters, 3 I/O ports, 64 trackers, 2,048 sets, 16 ways */
 #define SAL_CONFIG_FULL_SIZE            0x100B4034u
+
+/* Layout build: 4 clusters, 3 I/O ports, 16 trackers, 256 sets, 16 ways */
+#define SAL_CONFIG_LAYOUT_SIZE          0x10081034u
 
 /* ============================================================================
  * MODE, CLUSTER_EN and DRAINED

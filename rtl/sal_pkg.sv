@@ -263,7 +263,11 @@ package sal_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_ENABLE    = 12'h030;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_STATUS    = 12'h034;
 
-  localparam logic [APB_DATA_WIDTH-1:0] SAL_ID_VALUE      = 32'h5341_0100;
+  // ID fields, release 1.0
+  localparam logic [15:0]               SAL_ID_BLOCK      = 16'h5341;
+  localparam logic [7:0]                SAL_ID_MAJOR      = 8'd1;
+  localparam logic [7:0]                SAL_ID_MINOR      = 8'd0;
+  localparam logic [APB_DATA_WIDTH-1:0] SAL_ID_VALUE      = {SAL_ID_BLOCK, SAL_ID_MAJOR, SAL_ID_MINOR};
 
   // ==========================================================================
   // Admission: ingress to tracker table
