@@ -2224,11 +2224,9 @@ Table 31 gives the register fields.
      - 0
      - An error was logged. Write 1 to clear.
 
-``ID`` reads 0x5341_0100 in release 1.0. Software should check the block code
-and the major release and accept any minor release.
-``CONFIG`` reads 0x100B_4034 at full size and 0x1008_1034 at layout size. An
-error in the same cycle as a clear of the log is logged as the first error
-after the clear. ``o_interrupt`` is the AND of IRQ_STATUS bit 0 and
+``ID`` reads 0x5341_0100 in release 1.0. ``CONFIG`` reads 0x100B_4034 at full
+size and 0x1008_1034 at layout size. An error in the same cycle as a clear of
+the log is logged as the first error after the clear. ``o_interrupt`` is the AND of IRQ_STATUS bit 0 and
 IRQ_ENABLE bit 0, registered, so it follows them one cycle later. A write to
 MODE or CLUSTER_EN takes effect in the cycle after its access phase.
 
