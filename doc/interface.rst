@@ -2047,9 +2047,10 @@ mid-traffic behaves the same way.
 10.1 Register map
 -----------------
 
-The APB slave has no wait states. An access to an offset not in Table 30, or a
-write to a read-only register, gets PSLVERR with PRDATA 0, and the write has no
-effect. Reserved bits read 0 and ignore writes. Table 30 gives the map.
+The APB slave has no wait states. PRDATA and PSLVERR are registered at the
+edge that ends the setup phase, so a read returns the register value of the
+setup cycle. An access to an offset not in Table 30, or a write to a read-only
+register, gets PSLVERR with PRDATA 0, and the write has no effect. Reserved bits read 0 and ignore writes. Table 30 gives the map.
 
 .. list-table:: Table 30. Register map
    :header-rows: 1
