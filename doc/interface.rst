@@ -829,9 +829,13 @@ testbench models obey them and check them on their traffic.
    Chapter 1, section C1.6.2), except that a cluster may send DVM Complete
    while its barrier is outstanding. It has at most one barrier outstanding
    per channel.
-9. **DVM.** A cluster has at most one DVM Sync outstanding, counted until its
-   CR to the DVM Complete snoop. A cluster that receives ``SNP_DVM_SYNC``
-   sends DVM Complete on its AR once the operations the Sync covers are done.
+9. **DVM.** A cluster has at most one DVM Sync outstanding. A Sync is
+   outstanding until both the CR handshake of its ``SNP_DVM_COMPLETE`` snoop
+   and its own R handshake have taken place, so a cluster waits for both
+   before it sends another Sync (section 4.8). A cluster that receives
+   ``SNP_DVM_SYNC`` sends DVM Complete on its AR once the operations the Sync
+   covers are done, and sends its DVM Completes in the order in which the
+   ``SNP_DVM_SYNC`` snoops arrived.
    A DVM request uses an ID that no outstanding read of the port uses,
    because DVM responses are not ordered with line requests. The same holds
    for each half of a barrier on its own channel.
@@ -1282,17 +1286,24 @@ responses like any other.
        ``SNP_DVM_COMPLETE`` is sent to the originator, which answers with a
        CR.
    * - DVM Complete
-     - Completes the oldest Sync waiting for this cluster. One dataless R beat
-       follows at once.
+     - Completes the Sync whose ``SNP_DVM_SYNC`` reached this cluster first,
+       in the AC order of the cluster, among the Syncs that still wait for
+       it. One dataless R beat follows.
 
 The target set of a DVM message or Sync is fixed when it is forwarded. A
-target that leaves the domain later still answers what it was sent. When no
+target that leaves the domain later still answers what it was sent. The
+snoops of two Syncs can reach two targets in different orders, because a DVM
+job that waits for room at one cluster does not hold back DVM jobs to other
+clusters. A target therefore completes the Syncs in its own AC order, so that each DVM
+Complete follows the DVM messages that the target received ahead of that
+Sync. When no
 other cluster is in the domain, the R beat and, for a Sync, the DVM Complete
 snoop follow without waiting.
 
-A Sync stops counting against its originator at the CR handshake of its
-``SNP_DVM_COMPLETE`` snoop, whatever other DVM snoops are still outstanding,
-or at the R handshake of the Sync if that comes later. Call that cycle ``E``.
+A Sync stops counting against its originator at the later of the CR
+handshake of its ``SNP_DVM_COMPLETE`` snoop and the R handshake of the Sync,
+whatever other DVM snoops are still outstanding (requester rule 9). Call that
+cycle ``E``.
 A new Sync from that cluster whose AR handshake is at ``E`` or later is
 accepted. sal_mbd decides on the new Sync when it arrives there, between 3
 and ``t_B`` cycles after its handshake (section 6.4), so a Sync handshaken
@@ -1303,11 +1314,11 @@ and the ``t_B - 2`` cycles before ``E`` when it is the R handshake, which is
 until the one error register of sal_mbd is free, and the window grows by
 that wait, which arises only while second barriers or Syncs of other ports
 are refused at the same time. A Sync that reaches the sal_mbd register of
-its port behind an earlier DVM message of its own cluster, which waits there
-for its record, is decided only when that message is taken, up to ``t_DVM``
-later, and the window grows by that wait too. With no other request at the
-ingress and no
-other refusal the window shrinks to the 2 cycles before the CR handshake and
+its port behind earlier DVM messages or DVM Completes of its own cluster,
+which wait there for their records, is decided only when they have been
+taken, up to ``D`` later (section 6.4), and the window grows by that wait
+too. With no other request at the ingress and no other refusal the window
+shrinks to the 2 cycles before the CR handshake and
 the 1 cycle before the R handshake. A Sync handshaken before the window gets
 SLVERR as a second outstanding Sync (Table 29).
 
@@ -1436,8 +1447,20 @@ resource.
      - Those outstanding when it reaches sal_mbd may hold it. Those owed
        later never do.
    * - Barrier or DVM request and barrier or DVM requests of other ports
-     - Free. A request of one port waits only for earlier barrier and DVM
-       requests of its own port.
+     - Free. A request of one port is answered after earlier barrier and DVM
+       requests of its own port only. It shares the barrier and DVM register
+       of the ingress, the DVM job slots of the snoop engine and the error
+       register of sal_mbd with the other ports, and section 6.4 bounds those
+       waits.
+   * - DVM requests of one cluster
+     - Taken by sal_mbd in handshake order. A DVM message waits for the R
+       handshake of the previous message of the cluster, and a DVM Complete
+       for that of the previous DVM Complete. Later DVM requests of the
+       cluster wait behind them (section 6.4).
+   * - Syncs of two clusters with a common target
+     - The target may receive their ``SNP_DVM_SYNC`` snoops in either order.
+       Its first DVM Complete completes the Sync whose snoop it received
+       first.
    * - DVM Complete and a barrier of its own cluster
      - The DVM Complete is taken and answered while the barrier waits
        (requester rule 8).
@@ -1538,6 +1561,13 @@ a cluster request has none. Either way a request has at most
 predecessors, which is 6 at full size. A filter victim placed ahead of the
 request adds one more.
 
+A cluster request can also find the previous request of its own cluster to
+the line still in the queue. That request has responded and has been
+acknowledged, but rule R1 keeps the line until the memory port has taken a
+posted write that the request owes, which takes at most ``t_Q`` more. An
+I/O port meets no such wait, because rule R6 counts its request until the
+line is released.
+
 **Times.** ``S`` is the longest time from a request becoming head of its line
 to the later of its line release and its response handshake. ``t_A`` is the
 longest time from a request entering its address register to its admission,
@@ -1557,19 +1587,29 @@ in its port's address or hold register. A cluster request has ``m = 0``.
 2. A request that is not held waits at the ingress only for older requests
    and, when trackers run short, for a tracker (section 5.2). With free
    trackers it is admitted within ``t_A`` of entering the address register.
-3. Once admitted, ``r`` has at most ``N`` predecessors. Each holds the line
-   at most ``S`` after it becomes head, and the next becomes head when it
-   releases the line. ``r`` therefore becomes head within ``N x S`` of its
-   admission and responds within ``S`` of that.
+3. Once admitted, ``r`` has at most ``N`` predecessors and, for a cluster
+   request, the remaining ``t_Q`` of its own previous request. Each
+   predecessor holds the line at most ``S`` after it becomes head, and the
+   next becomes head when it releases the line. ``r`` therefore becomes head
+   within ``t_Q + N x S`` of its admission and responds within ``S`` of
+   that.
 4. A request that ``r`` waits for through rule R6 was admitted before the
    held request entered the address register, so by step 3 it releases the
    line within ``(N + 1) x S``. The held request is refused within ``t_A``
    and is admitted within ``t_A`` of that release. Each of the ``m`` requests
    thus adds ``t_A + (N + 1) x S``.
 
-The bound of a line request is therefore
+Counted from the cycle in which ``r`` enters its address register, a line
+request therefore responds within
 
-``T(m) = W + t_A + m x (t_A + (N + 1) x S) + (N + 1) x S``
+``T_E(m) = t_A + t_Q + m x (t_A + (N + 1) x S) + (N + 1) x S``
+
+and its bound from the first VALID is
+
+``T(m) = W + T_E(m)``
+
+The term ``t_Q`` is counted for every request, although only a cluster
+request can meet it.
 
 A cluster request and an I/O request that is not held and finds no held
 request of its port ahead have ``m = 0``. For the ``k``-th of a run of
@@ -1598,8 +1638,10 @@ are:
   when all four slots hold requests that wait for the B of an earlier write.
   That write is already issued, so its last W beat leaves within
   ``BEATS_PER_LINE`` cycles and its B comes ``L_M`` after that.
-- ``t_M = (K_M - 1) + 6 + L_M``, one memory access behind the accesses of the
-  other lines in the port queue.
+- ``t_M = BEATS_PER_LINE x (K_M - 1) + 6 + L_M``, one memory access behind
+  the accesses of the other lines in the port queue. A read ahead holds AR
+  for one cycle, but a write ahead holds W for its four beats, so each other
+  line is counted as a write.
 - ``t_C = t_S``, the collation hold. A response whose snoops are not all
   collated starts on its port's R channel only while no other response of
   that port is ready, so a ready response waits behind at most one such
