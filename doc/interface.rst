@@ -1731,11 +1731,11 @@ Table 27 gives the terms of the bounds under these conditions.
      - 36
      - ``L_M = 32``, four W beats
    * - ``t_M``
-     - 47
+     - 74
      - ``K_M = 10``, ``L_M = 32``
    * - ``t_C``
      - 41
-     - ``t_S``
+     - ``max(t_S, L_M)``
    * - ``4 x O``
      - 32
      - ``O = 8``
@@ -1743,20 +1743,20 @@ Table 27 gives the terms of the bounds under these conditions.
      - 4
      -
    * - ``S``
-     - 259
+     - 286
      - Sum of the seven terms above
    * - ``t_B``
      - 18
      - ``t_A`` + 6 other ports, each a second cycle
    * - ``S_D``
-     - 372
+     - 399
      - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 5``
    * - ``t_X``
      - 8
      - sal_mbd answer once its last condition is met
    * - ``t_R``
-     - 109
-     - ``4 x O + t_C`` with DVM traffic, ``t_C = t_S + DVM_SLOTS + L_S``
+     - 112
+     - ``4 x O + t_C + 3`` with DVM traffic, ``t_C = t_S + DVM_SLOTS + L_S``
    * - ``t_V``
      - 72
      - One DVM snoop round, ``2 x L_S + 8``
@@ -1764,12 +1764,16 @@ Table 27 gives the terms of the bounds under these conditions.
      - 144
      - DVM jobs ahead in sal_mbd, ``2 x t_V``
    * - ``t_DVM``
-     - 333
+     - 336
      - ``t_J + t_V + t_X + t_R``
+   * - ``D_T``
+     - 240
+     - Two DVM Completes ahead, ``2 x (t_X + t_R)``
 
 Table 28 gives each bound under these conditions beside the 2,000-cycle
 requirement, which the hammer tests measure from the first VALID. The
-barrier and DVM rows are derived in section 6.4.
+barrier and DVM rows are derived in section 6.4. Each row is the formula
+evaluated with the values of Table 27.
 
 .. list-table:: Table 28. Bounds under the hammer conditions
    :header-rows: 1
@@ -1781,132 +1785,187 @@ barrier and DVM rows are derived in section 6.4.
      - Requirement (cycles)
    * - Cluster request
      - ``T(0)``
-     - 1,853
+     - 2,078
      - 2,000
    * - I/O request, not held
      - ``T(0)``
-     - 1,853
+     - 2,078
      - 2,000
    * - I/O request held behind one request of its port on the line, or
        behind a held request of its port (the second of a run)
      - ``T(1)``
-     - 3,678
+     - 4,092
      - 2,000
    * - Third of a run of one I/O port on one line
      - ``T(2)``
-     - 5,503
+     - 6,106
      - 2,000
    * - Eighth of a run of one I/O port on one line, the most that the
        hammer conditions allow
      - ``T(7)``
-     - 14,628
+     - 16,176
      - 2,000
    * - Cluster request with DVM traffic
      - ``T(0)`` with ``S_D``
-     - 2,644
+     - 2,869
      - 2,000
    * - Memory barrier of a cluster
-     - ``W_B + t_A + (N + 1) x S + t_X``
-     - 1,873, and 2,664 with DVM traffic
+     - ``T_MB(0)``
+     - 2,098, and 2,889 with DVM traffic
      - 2,000
    * - Synchronization barrier of a cluster
-     - Memory barrier ``+ t_Q + t_M``
-     - 1,956, and 2,747 with DVM traffic
+     - ``T_SB(0)``
+     - 2,208, and 2,999 with DVM traffic
      - 2,000
-   * - DVM message, none of its cluster ahead
+   * - Memory barrier of an I/O port behind a held request of its port
+     - ``T_MB(1)``
+     - 4,112
+     - 2,000
+   * - Memory barrier of an I/O port behind the seventh of a run on one
+       line, the most that the hammer conditions allow
+     - ``T_MB(6)``
+     - 14,182
+     - 2,000
+   * - Synchronization barrier of an I/O port behind a held request of its
+       port, and behind the seventh of a run
+     - ``T_SB(1)``, ``T_SB(6)``
+     - 4,222 and 14,292
+     - 2,000
+   * - DVM message, no DVM request of its cluster ahead
+     - ``T_DM`` with ``D = 0``
+     - 390
+     - 2,000
+   * - DVM Sync to its R beat, no DVM request of its cluster ahead
      - ``3 x t_B + t_DVM``
-     - 387
+     - 390
      - 2,000
-   * - DVM Sync, to its R beat
-     - ``3 x t_B + t_DVM``
-     - 387
+   * - DVM Sync to the CR of its ``SNP_DVM_COMPLETE``, no DVM request of
+       its cluster ahead, two DVM Completes ahead at the last target
+     - ``T_SC`` with ``D = 0``
+     - 812
      - 2,000
-   * - DVM Sync, to the CR of its ``SNP_DVM_COMPLETE``
-     - ``2 x (3 x t_B + t_J + t_V) + L_D + t_X + t_R``
-     - 689
+   * - DVM Complete behind two DVM Completes of its cluster
+     - ``T_DC`` with ``k = 2``, ``j = 0``
+     - 414
      - 2,000
-   * - DVM Complete
-     - ``3 x t_B + 2 x (t_X + t_R)``
-     - 288
-     - 2,000
+
+Each DVM message of the cluster ahead adds ``t_DVM`` (336 cycles) to the
+DVM rows, and each DVM Complete ahead adds ``t_X + t_R`` (120 cycles).
 
 The hammer test measures the maximum over all requests from the first VALID
 and checks it against 2,000 cycles. It also reports the maximum from the
 handshake.
 
+**Known limit.** Every line request and barrier row of Table 28 is above the
+2,000-cycle requirement. The bound is 2,078 cycles for a cluster request and
+for an I/O request that is not held, 2,869 cycles for a cluster request under
+DVM traffic, and 16,176 cycles for the eighth of a run of requests of one I/O
+port to one line. These figures are a known limit of the bound of this
+specification, which takes the worst case of every term for every
+predecessor at once. They are not measured figures, and the requirement is
+checked on the maximum that the hammer tests measure (Table 32). The DVM rows
+are within 2,000 cycles.
+
 6.4 Barrier and DVM bounds
 --------------------------
 
 Barriers and DVM requests leave the address register through the barrier and
-DVM register of the ingress, which takes a request at most every other
-cycle, into a request register that sal_mbd keeps for each port. A barrier or
-DVM request therefore reaches sal_mbd within
-``t_B = t_A + (NUM_PORTS - 1)`` of entering its address register, and enters
-the address register within ``W_B = 2 x t_B + t_W`` of its first VALID. Rule
-R6 never holds a cluster request, and no request waits at the ingress behind
-a held one, so nothing else stops a barrier or DVM request at the ingress.
-sal_mbd keeps the barrier, DVM message, Sync and DVM Complete of each port
-apart. A request of one port waits only for earlier barrier or DVM requests
-of its own port, never for those of another port.
+DVM register of the ingress into a request register that sal_mbd keeps for
+each port. The barrier and DVM register is shared by all ports and takes a
+request at most every other cycle, so a request waits there behind at most
+one request of every other port and reaches sal_mbd within
+``t_B = t_A + (NUM_PORTS - 1)`` of entering its address register. When no
+request of its port at the ingress is held, it enters the address register
+within ``W_B = 2 x t_B + t_W`` of its first VALID. Rule R6 never holds a
+cluster request. A barrier of an I/O port can wait behind a held request of
+its own port (rule R7), and the barrier bounds below take ``m`` for it as in
+section 6.2.
+
+sal_mbd keeps the barriers, DVM message, Sync and DVM Complete of each port
+apart, and a request is answered after earlier barrier and DVM requests of
+its own port only. Three resources are shared by all ports, and their waits
+are terms of the bounds below: the barrier and DVM register of the ingress
+(``t_B``), the DVM job slots of the snoop engine (``t_J``) and the error
+register of sal_mbd. The error register holds the response of a refused
+barrier or Sync. A refused request waits for it behind at most one refusal of
+every other port, each of which holds it until its response is taken within
+``t_X + t_R``, so the wait is at most ``(NUM_PORTS - 1) x (t_X + t_R)``. No
+request is refused under the conditions of section 6.3.
 
 **Barriers.** Each half of a memory barrier is answered within ``t_X`` once
-every request that its port handshook before it has sent its response. Those
-requests have entered their address register by then, so the barrier takes
-at most
+every request that its port handshook before it has sent its response. A
+line request responds within ``T_E(m)`` of entering its address register
+(section 6.2), and a barrier that waits behind a held request of its port
+reaches sal_mbd before that request responds. The barrier therefore takes at
+most
 
-``T_MB = W_B + max(T_E) + t_X``
+``T_MB(m) = W_B + T_E(m) + t_X``
 
-where ``T_E`` is the bound of an earlier request of the port counted from its
-address register, ``t_A + m x (t_A + (N + 1) x S) + (N + 1) x S`` for a line
-request and the remaining time of a DVM request. A synchronization barrier
-also waits for the memory B of each posted write owed by those earlier
-requests. Such a write is taken by the memory port before its request
-releases the line (rule R1) and has its B within ``t_Q + t_M`` of that, so
+where ``m`` is the largest ``m`` of the earlier requests of its port. A
+cluster barrier has ``m = 0``. An earlier DVM request of the port ends
+within its own bound below, which is shorter than ``T_E(0)``. A
+synchronization barrier also waits for the memory B of each posted write
+owed by those earlier requests. Such a write is taken by the memory port
+before its request releases the line (rule R1) and has its B within
+``t_Q + t_M`` of that, so
 
-``T_SB = T_MB + t_Q + t_M``
+``T_SB(m) = T_MB(m) + t_Q + t_M``
 
 The posted writes of other ports and of filter victims that it may also wait
 for (Table 25) are outstanding when it reaches sal_mbd, so each is taken
 within ``S`` and has its B within ``t_Q + t_M`` of that, which ``T_SB`` also
 covers.
 
-**DVM messages and Syncs.** sal_mbd forwards a message or Sync as one DVM
-job. Each cluster has three sources of DVM jobs (its message, its Sync and
-the ``SNP_DVM_COMPLETE`` of its Sync), and a job waits in sal_mbd behind at
-most one job of every other source. The snoop engine holds ``DVM_SLOTS``
-(4) DVM jobs at a time, so a job is taken within
+**DVM jobs.** sal_mbd forwards a message or Sync as one DVM job. Each cluster
+has three sources of DVM jobs (its message, its Sync and the
+``SNP_DVM_COMPLETE`` of its Sync), and a job waits in sal_mbd behind at most
+one job of every other source. The snoop engine holds ``DVM_SLOTS`` (4) DVM
+jobs at a time for all ports, so a job is taken within
 ``t_J = (ceil(3 x NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that has
 waited one cycle in the snoop engine withholds the queue room of its targets
 from new line jobs, so at most one more line job joins those queues ahead of
 it. Its wait for room is then at most one answer from each target, and its
 snoops are answered within ``t_V = 2 x L_S + 8``. The R beat is then offered
-within ``t_X`` and waits for the R channel of its port at most ``t_R``, the
-beats of the other responses of the port and one collation hold
-(``4 x O + t_C``). With ``t_DVM = t_J + t_V + t_X + t_R``, a message takes
+within ``t_X`` and waits for the R channel of its port at most
+``t_R = 4 x O + t_C + 3``. The terms are the beats of the other line
+responses of the port, one hold (section 6.2) and the other R beats that
+sal_mbd can owe the port at the same time. A DVM Complete beat can find a
+barrier half, a message beat and a Sync beat ahead of it. A message or Sync
+beat finds at most the beats of the two other DVM kinds, because a barrier
+half waits for the DVM beats that were owed when it arrived and requester
+rule 8 keeps a cluster from sending a message or Sync while its barrier is
+outstanding. One DVM job thus takes ``t_DVM = t_J + t_V + t_X + t_R`` from its arrival in sal_mbd
+to the R handshake of its beat.
 
-``T_DM = 3 x t_B + (j + 1) x t_DVM``
+**DVM requests of one cluster.** The sal_mbd request register of a port holds
+one request, and a request leaves it only when sal_mbd takes it. A Sync is
+taken at once or refused (section 4.8). A DVM message is taken only after the
+R handshake of the previous message of its cluster, and a DVM Complete only
+after the R handshake of the previous DVM Complete. A DVM request therefore
+first waits for the DVM requests of its cluster that are outstanding at its
+first VALID, which takes at most
 
-where ``j`` is the number of DVM messages of its cluster still outstanding at
-its first VALID. The record of a message is reused only after the R
-handshake of its beat, and a message that finds the record busy waits in the
-request register that sal_mbd keeps for its port, where it holds back no
-other port. A Sync is refused, not held, while its cluster has
-another outstanding (section 4.8), so its R beat comes within
-``3 x t_B + t_DVM``. Its snoops are answered within ``3 x t_B + t_J + t_V``
-of its first VALID, and each target sends DVM Complete within ``L_D`` of
-that. The ``SNP_DVM_COMPLETE`` is sent once the last DVM Complete has been
-taken, as one more DVM job, so its CR comes within
-``3 x t_B + t_X + t_R + t_J + t_V`` of the first VALID of that DVM Complete.
+``D = j x t_DVM + k x (t_X + t_R)``
 
-**DVM Complete.** sal_mbd takes a DVM Complete once the R beat of the
-previous DVM Complete of its cluster has been handshaken, within
-``t_X + t_R``, and answers it with one R beat in the same time, so it takes
-``T_DC = 3 x t_B + 2 x (t_X + t_R)``. A DVM Complete that finds a message of
-its own cluster waiting for its record in the sal_mbd request register of the
-port waits for that message to be taken too, which adds at most ``t_DVM``. A
-cluster may send DVM Complete while its own barrier is outstanding
-(requester rule 8), so a Sync of another cluster never waits for that
-barrier.
+where ``j`` counts the DVM messages and ``k`` the DVM Completes among them.
+A cluster owes at most one DVM Complete for the Sync of each other cluster,
+so ``k <= NUM_CLUSTERS - 2`` ahead of a DVM Complete and
+``k <= NUM_CLUSTERS - 1`` ahead of a message or a Sync. The bounds are:
+
+- a DVM message, ``T_DM = 3 x t_B + D + t_DVM``,
+- a Sync to its R beat, ``3 x t_B + D + t_DVM``,
+- a DVM Complete, ``T_DC = 3 x t_B + D + t_X + t_R``,
+- a Sync to the CR of its ``SNP_DVM_COMPLETE`` snoop,
+  ``T_SC = 2 x (3 x t_B + t_J + t_V) + L_D + D + D_T``.
+
+For ``T_SC``, the snoops of the Sync are answered within
+``3 x t_B + D + t_J + t_V`` of its first VALID, and each target sends DVM
+Complete within ``L_D`` of its answer. The DVM Complete of the last target
+is taken within ``3 x t_B + D_T`` of its first VALID, where ``D_T`` is ``D``
+of that DVM Complete, and the ``SNP_DVM_COMPLETE`` job then has its CR within
+``t_J + t_V``. A cluster may send DVM Complete while its own barrier is
+outstanding (requester rule 8), so a Sync of another cluster never waits for
+that barrier.
 
 **Line requests with DVM traffic.** DVM snoops share the snoop queues and the
 in-flight limit with line snoops. Each snoop round of a line request can wait
@@ -1916,11 +1975,10 @@ The R beats that sal_mbd owes a cluster, at most one each for a barrier
 half, a message, a Sync, a DVM Complete and an error response, add up to 5
 cycles to its ``4 x O`` term. ``S`` then becomes
 ``S_D = S + 3 x (DVM_SLOTS + L_S) + 5``, and every line request bound takes
-``S_D`` in place of ``S``. A line request that finds a barrier or DVM request of its
-own port ahead of it at the ingress waits ``t_B`` instead of ``t_A`` for it,
-plus up to ``t_DVM`` for each earlier DVM message of the port whose record
-that request waits for. Table 28 gives the bound of a cluster request with
-no DVM request of its own ahead.
+``S_D`` in place of ``S``. A line request that finds a barrier or DVM request
+of its own port ahead of it at the ingress waits ``t_B`` instead of ``t_A``
+for it, plus the ``D`` of that request. Table 28 gives the bound of a cluster
+request with no DVM request of its own ahead.
 
 7 Race rules
 ============
