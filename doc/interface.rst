@@ -1845,7 +1845,7 @@ evaluated with the values of Table 27.
      - 812
      - 2,000
    * - DVM Complete behind two DVM Completes of its cluster
-     - ``T_DC`` with ``k = 2``, ``j = 0``
+     - ``T_DC`` with ``c = 2``, ``j = 0``
      - 414
      - 2,000
 
@@ -1945,12 +1945,12 @@ after the R handshake of the previous DVM Complete. A DVM request therefore
 first waits for the DVM requests of its cluster that are outstanding at its
 first VALID, which takes at most
 
-``D = j x t_DVM + k x (t_X + t_R)``
+``D = j x t_DVM + c x (t_X + t_R)``
 
-where ``j`` counts the DVM messages and ``k`` the DVM Completes among them.
+where ``j`` counts the DVM messages and ``c`` the DVM Completes among them.
 A cluster owes at most one DVM Complete for the Sync of each other cluster,
-so ``k <= NUM_CLUSTERS - 2`` ahead of a DVM Complete and
-``k <= NUM_CLUSTERS - 1`` ahead of a message or a Sync. The bounds are:
+so ``c <= NUM_CLUSTERS - 2`` ahead of a DVM Complete and
+``c <= NUM_CLUSTERS - 1`` ahead of a message or a Sync. The bounds are:
 
 - a DVM message, ``T_DM = 3 x t_B + D + t_DVM``,
 - a Sync to its R beat, ``3 x t_B + D + t_DVM``,
