@@ -632,8 +632,9 @@ bound from the first VALID, were reviewed by a reviewer who had only the
 requirements and the specification. Every value of Tables 27 and 28 was
 recomputed from its formula and agrees. The faults below are waits that the
 derivation leaves out and rules that conflict. None of them was fixed in the
-RTL when this table was written, so each stands in the known issues of the
-README. Table 7 lists them.
+RTL when they were found, and each was entered in the known issues of the
+README. Table 7 lists them with the rule that the specification now states
+for each.
 
 .. list-table:: Table 7. Faults found in the review of the progress rules as built
    :header-rows: 1
@@ -682,8 +683,11 @@ README. Table 7 lists them.
        about 360 cycles against ``T_DC``. A waiting DVM message of the
        cluster adds ``t_DVM`` more.
      - Medium
-     - None yet. ``T_DC`` and the Sync row of Table 28 must count the DVM
-       requests of the cluster ahead of a DVM Complete.
+     - A DVM request first waits for the DVM requests of its cluster that
+       are outstanding at its first VALID, ``D = j x t_DVM + c x (t_X +
+       t_R)`` (section 6.4). Table 28 gives ``T_DC`` with two DVM Completes
+       ahead (414 cycles) and the Sync row with two DVM Completes ahead at
+       the last target (812 cycles).
      - None yet.
    * - DR40
      - The R beat of a Sync of C0 waits behind a started response while
@@ -693,8 +697,9 @@ README. Table 7 lists them.
        the later of the CR and the R handshake, so the second Sync gets
        SLVERR.
      - Medium
-     - None yet. Requester rule 9 and section 4.8 must end a Sync at the
-       same event.
+     - Requester rule 9 now ends a Sync at the later of the CR handshake of
+       its ``SNP_DVM_COMPLETE`` snoop and its R handshake, as section 4.8
+       does, so the cluster waits for both before it sends a second Sync.
      - None yet.
    * - DR41
      - A DVM job does not hold back other DVM jobs. A Sync of C2 that waits
@@ -703,8 +708,9 @@ README. Table 7 lists them.
        completes the oldest Sync by age, the Sync of C2 can complete before
        C1 has handled the message.
      - Medium
-     - None yet. A DVM Complete must complete the Sync whose
-       ``SNP_DVM_SYNC`` reached that cluster first, in AC order.
+     - A DVM Complete completes the Sync whose ``SNP_DVM_SYNC`` reached that
+       cluster first, in its AC order (Table 25), and a cluster sends its DVM
+       Completes in that order (requester rule 9).
      - None yet.
    * - DR42
      - A ReadClean of C0 hits UniqueDirty in C1 while all four slots of the
@@ -712,22 +718,26 @@ README. Table 7 lists them.
        which then has its own port's request ahead of it, because rule R1
        keeps the line until the posted write is taken.
      - Low
-     - None yet. The remaining time of the own port's request, at most
-       ``t_Q``, must enter the predecessor count.
+     - The remaining time of the cluster's own previous request, at most
+       ``t_Q``, is a term of ``T_E(m)`` and ``T(m)`` (section 6.2).
      - None yet.
    * - DR43
      - ``t_M`` counts one cycle for each other line in the memory port, but
        a write ahead holds the W channel for four beats. Three writes ahead
        give 48 to 52 cycles against 47.
      - Low
-     - None yet. ``t_M`` must count four cycles for each write ahead.
+     - ``t_M = BEATS_PER_LINE x (K_M - 1) + 6 + L_M`` counts every other
+       line in the port queue as a write, 74 cycles under the hammer
+       conditions (section 6.2).
      - None yet.
    * - DR44
      - ``t_R`` counts the line responses of the port but not the other
        sal_mbd beats of the port (Sync and DVM Complete), up to two cycles
        more.
      - Low
-     - None yet.
+     - ``t_R = 4 x O + t_C + 3`` counts the other R beats that sal_mbd can
+       owe the port. A DVM Complete can find a barrier half, a message and a
+       Sync beat ahead of it (section 6.4).
      - None yet.
    * - DR45
      - Table 26 and section 6.4 say that a barrier or DVM request waits only
@@ -735,15 +745,20 @@ README. Table 7 lists them.
        (``t_J``), the barrier and DVM register of the ingress (``t_B``) and
        the error register of sal_mbd are shared by every port.
      - Low
-     - None yet. The text must say that these waits are shared and bounded
-       by ``t_B`` and ``t_J``.
+     - Table 26 and section 6.4 name the three shared resources. The ingress
+       register is within ``t_B`` and the DVM job slots within ``t_J``. A
+       refused request waits for the error register at most
+       ``(NUM_PORTS - 1) x (t_X + t_R)``, and no request is refused under the
+       hammer conditions.
      - None yet.
    * - DR46
      - Section 6.4 says that no request waits at the ingress behind a held
        one, but a barrier of an I/O port waits behind its own port's held
        request (rule R7), and Table 28 gives no I/O barrier bound.
      - Low
-     - None yet. The I/O barrier bounds take ``m`` as in section 6.2.
+     - A barrier of an I/O port behind held requests of its port takes
+       ``T_MB(m) = W_B + T_E(m) + t_X`` and ``T_SB(m)``, with ``m`` as in
+       section 6.2. Table 28 gives ``m = 1`` and ``m = 6``.
      - None yet.
 
 The reviewer also worked through these cases and found them sound: the tracker
