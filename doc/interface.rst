@@ -2350,9 +2350,8 @@ drain. Clearing a cluster's enable starts the drain:
    still receives DVM snoops.
 3. Phase one ends when the cluster's input buffers are empty, no tracker holds
    its request, no Sync waits for its DVM Complete, and (rule R5) no barrier,
-   DVM message or Sync that it issued is outstanding. A Sync is outstanding
-   until both its R handshake and the CR of its ``SNP_DVM_COMPLETE`` snoop
-   (requester rule 9). The cluster then leaves the domain. It gets
+   DVM message or Sync that it issued is outstanding, up to its CR to the DVM
+   Complete sent for its Sync. The cluster then leaves the domain. It gets
    no new snoops or DVM snoops, and its presence bits count as clear for
    targets, granted states and victim choice. A line snoop to it that was
    decided before it left but not yet issued is dropped, and the request goes
