@@ -1902,8 +1902,9 @@ most
 ``T_MB(m) = W_B + T_E(m) + t_X``
 
 where ``m`` is the largest ``m`` of the earlier requests of its port. A
-cluster barrier has ``m = 0``. An earlier DVM request of the port ends
-within its own bound below, which is shorter than ``T_E(0)``. A
+cluster barrier has ``m = 0``. Where an earlier DVM request of the port has
+a longer bound (below) than ``T_E(m)``, that bound takes the place of
+``T_E(m)``. This does not arise for the rows of Table 28. A
 synchronization barrier also waits for the memory B of each posted write
 owed by those earlier requests. Such a write is taken by the memory port
 before its request releases the line (rule R1) and has its B within
