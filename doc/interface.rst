@@ -1308,9 +1308,10 @@ A new Sync from that cluster whose AR handshake is at ``E`` or later is
 accepted. sal_mbd decides on the new Sync when it arrives there, between 3
 and ``t_B`` cycles after its handshake (section 6.4), so a Sync handshaken
 shortly before ``E`` may be accepted or refused, and the outcome is free. The
-window is the ``t_B - 1`` cycles before ``E`` when ``E`` is the CR handshake
-and the ``t_B - 2`` cycles before ``E`` when it is the R handshake, which is
-17 and 16 cycles at full size. A Sync to be refused also waits in sal_mbd
+window is the ``t_B - 2`` cycles before ``E``, which is 16 cycles at full
+size. The snoop engine reports the CR of a ``SNP_DVM_COMPLETE`` snoop to
+sal_mbd from a register, and an R handshake also reaches sal_mbd a cycle
+late, so the window is the same whichever event is ``E``. A Sync to be refused also waits in sal_mbd
 until the one error register of sal_mbd is free, and the window grows by
 that wait, which arises only while second barriers or Syncs of other ports
 are refused at the same time. A Sync that reaches the sal_mbd register of
@@ -1318,8 +1319,7 @@ its port behind earlier DVM messages or DVM Completes of its own cluster,
 which wait there for their records, is decided only when they have been
 taken, up to ``D`` later (section 6.4), and the window grows by that wait
 too. With no other request at the ingress and no other refusal the window
-shrinks to the 2 cycles before the CR handshake and
-the 1 cycle before the R handshake. A Sync handshaken before the window gets
+shrinks to the 1 cycle before ``E``. A Sync handshaken before the window gets
 SLVERR as a second outstanding Sync (Table 29).
 
 4.9 Filter victims
