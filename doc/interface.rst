@@ -972,7 +972,10 @@ ReadUnique.
 
 **Response timing.** The first R beats are sent as soon as their data is in
 the block. The last R beat, a dataless R and a B are sent only after all
-snoop responses of the request have been collated.
+snoop responses of the request have been collated. A response that still
+waits for data or for snoop responses starts on its port's R channel only
+while no other response of the port waits to start, and responses that have
+all their data and snoop responses may start ahead of it (section 6.2).
 
 **Rule R1.** No request releases its line until the memory port has taken the
 AW and all W beats of each write the request owes, whatever R handshake or
@@ -1622,7 +1625,7 @@ that sends it, and ``T(0)`` holds for every other request.
 memory latency, ``O`` the outstanding requests of one port and ``L_A`` the
 acknowledge delay,
 
-``S = t_L + max(2 x t_S, L_M) + t_Q + t_M + t_C + 4 x O + L_A``
+``S = t_L + max(2 x t_S, L_M) + t_K + t_Q + t_M + t_C + t_O + L_A``
 
 Table 27 gives the value of each term under the hammer conditions. The terms
 are:
@@ -1634,45 +1637,79 @@ are:
   hold at most the jobs of the ``K - 1`` other heads. The term
   ``max(2 x t_S, L_M)`` covers two rounds under the one-holder rule, or the
   wait for the B of an earlier write of the line, which overlaps the snoops.
-- ``t_Q = L_M + BEATS_PER_LINE``, the wait for a free slot of the memory port
-  when all four slots hold requests that wait for the B of an earlier write.
-  That write is already issued, so its last W beat leaves within
-  ``BEATS_PER_LINE`` cycles and its B comes ``L_M`` after that.
-- ``t_M = BEATS_PER_LINE x (K_M - 1) + 6 + L_M``, one memory access behind
-  the accesses of the other lines in the port queue. A read ahead holds AR
-  for one cycle, but a write ahead holds W for its four beats, so each other
-  line is counted as a write.
-- ``t_C = t_S``, the collation hold. A response whose snoops are not all
-  collated starts on its port's R channel only while no other response of
-  that port is ready, so a ready response waits behind at most one such
-  response, until its last snoop is answered.
-- ``4 x O``, the R beats of the other responses of the port. A B takes one
+- ``t_K = BEATS_PER_LINE x b_W``, the line data of the request (CD beats or
+  memory R beats) written into the line buffer, each beat waiting at its
+  bank.
+- ``t_Q = L_M + BEATS_PER_LINE + b_R``, the wait for a free slot of the
+  memory port when all four slots hold requests that wait for the B of an
+  earlier write. That write is already issued, so its last W beat leaves
+  within ``BEATS_PER_LINE + b_R`` cycles and its B comes ``L_M`` after that.
+- ``t_M = (BEATS_PER_LINE + b_R) x (K_M - 1) + 6 + b_R + L_M``, one memory
+  access behind the accesses of the other lines in the port queue. A read
+  ahead holds AR for one cycle, but a write ahead holds W for its four beats
+  and the bank wait of its first beat, so each other line is counted as a
+  write.
+- ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``, the hold. A response
+  is *ready* once all of its beats are in the line buffer and its snoops are
+  collated. Ready responses of a port start on its R channel oldest first,
+  behind any older response with the same ID. A response that is not ready
+  starts only while no other response of its port waits to start, so a ready
+  response waits behind at most one such response. That response has its
+  last snoop answered within ``t_S`` or its last memory beat within ``L_M``,
+  its data written within ``t_K`` of that, and each of its beats read with
+  its own bank wait.
+- ``t_O = O x (BEATS_PER_LINE + b_R)``, the R beats of the ready responses of
+  the port, each response waiting once for its first bank. A B takes one
   cycle of the B channel, which this term also covers.
 - ``L_A``, the acknowledge of a cluster request, which holds the line
   (section 5.5).
 
+**Line buffer banks.** The line buffer has one bank for each beat of a line,
+and each bank takes one write and gives one read per cycle. Its writers are
+the W data of each port, the CD data of each cluster and the R data of each
+memory port, ``NUM_WRITERS = NUM_PORTS + NUM_CLUSTERS + 2``. Its readers are
+the R stream of each port and the W data of each memory port,
+``NUM_READERS = NUM_PORTS + 2``. Each side of a bank has one owner a cycle.
+Ownership passes to the next client every cycle, and a client that owns bank
+``b`` in one cycle owns bank ``b + 1`` in the next. A slot that its owner
+leaves idle goes round-robin to the other clients. A beat therefore waits at
+its bank at most:
+
+- ``b_W = NUM_WRITERS`` cycles for a W or CD beat, counted from its first
+  VALID, of which one cycle registers its request,
+- ``NUM_WRITERS - 1`` cycles for a memory R beat, counted from its entry into
+  the fill register of its memory port, and
+- ``b_R = NUM_READERS - 1`` cycles for a read by an R stream or by a memory
+  write.
+
+The bound counts ``b_W`` for a memory R beat too. A burst whose beats are
+asked for one per cycle in increasing beat order waits at most once, for its
+first beat, and keeps its slots after that. The bound uses this for the R
+stream of a ready response, which runs one beat per cycle while R is ready,
+for the data of a memory write, which is read one beat per cycle, and for
+the W data of a write, which the hammer conditions offer one beat per cycle.
+It counts a wait for every CD and memory R beat, because memory can
+interleave the beats of two reads, a cluster can leave gaps between CD beats
+and a CD burst wraps.
+
 A write needs its W beats before its memory write. They are written into its
-line from its admission, one beat per cycle behind the beats of at most three
-earlier writes of its port, which takes at most ``t_D = 4 x 4 = 16`` cycles
-and overlaps ``t_L`` and the snoops. The time of a write up to its B,
-``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, is therefore within ``S``.
+line from its admission, behind the beats of at most three earlier writes of
+its port, and the W data of each write waits once at its first bank. That
+takes at most ``t_D = 4 x (BEATS_PER_LINE + b_W)`` cycles. The time of a write up to
+its B, ``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, is therefore within
+``S`` under the hammer conditions (Table 27).
 
 **Terms of t_A and W.** A request that enters its address register is
 admitted three cycles later, plus one cycle for each older request of another
 port that takes the admission register first. Each other port holds one
 request at the ingress (rule R7), and an I/O request may also be refused once
 by rule R6 before it, so ``t_A = 3 + (NUM_PORTS - 1) + NUM_IO_PORTS``. The
-same path takes barrier and DVM requests to sal_mbd. ``t_W = 4`` cycles is the
-wait for room for a W job, which is the time to write the last four beats of
-the oldest write of the port. A request that waits for a tracker, a victim
-placed ahead of it and a same-ID predecessor that has not responded add their
-waits to ``t_A`` and ``S``. None of them arises under the conditions of
-section 6.3.
-
-The line buffer banks are counted as taking each W beat and giving each R
-beat in the cycle in which it is asked for. A bank serves one write and one
-read per cycle, in turn among up to 13 writers and 9 readers, so a beat can
-wait longer than that. That wait is not a term of the bound.
+same path takes barrier and DVM requests to sal_mbd.
+``t_W = BEATS_PER_LINE + b_W`` is the wait for room for a W job, which is the
+time to write the last four beats of the oldest write of the port. A
+request that waits for a tracker, a victim placed ahead of it and a same-ID
+predecessor that has not responded add their waits to ``t_A`` and ``S``.
+None of them arises under the conditions of section 6.3.
 
 6.3 Hammer test
 ---------------
@@ -1712,11 +1749,17 @@ Table 27 gives the terms of the bounds under these conditions.
    * - ``t_A``
      - 12
      - 3 + 6 other ports + 3 I/O refusals
+   * - ``b_W``
+     - 13
+     - ``NUM_WRITERS = 13``
+   * - ``b_R``
+     - 8
+     - ``NUM_READERS = 9``
    * - ``t_W``
-     - 4
-     - One write of four beats
+     - 17
+     - One write of four beats, ``BEATS_PER_LINE + b_W``
    * - ``W``
-     - 28
+     - 41
      - ``2 x t_A + t_W``
    * - ``t_L``
      - 17
@@ -1727,36 +1770,48 @@ Table 27 gives the terms of the bounds under these conditions.
    * - ``max(2 x t_S, L_M)``
      - 82
      - Two snoop rounds
+   * - ``t_K``
+     - 52
+     - ``BEATS_PER_LINE x b_W``
    * - ``t_Q``
-     - 36
-     - ``L_M = 32``, four W beats
+     - 44
+     - ``L_M = 32``, four W beats and ``b_R``
    * - ``t_M``
-     - 74
+     - 154
      - ``K_M = 10``, ``L_M = 32``
    * - ``t_C``
-     - 41
-     - ``max(t_S, L_M)``
-   * - ``4 x O``
-     - 32
+     - 125
+     - ``max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``
+   * - ``t_O``
+     - 96
      - ``O = 8``
    * - ``L_A``
      - 4
      -
    * - ``S``
-     - 286
-     - Sum of the seven terms above
+     - 574
+     - Sum of the eight terms above
+   * - ``t_D``
+     - 68
+     - W beats of four writes, ``4 x (BEATS_PER_LINE + b_W)``
+   * - Write to its B
+     - 278
+     - ``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, within ``S``
    * - ``t_B``
      - 18
      - ``t_A`` + 6 other ports, each a second cycle
+   * - ``W_B``
+     - 53
+     - ``2 x t_B + t_W``
    * - ``S_D``
-     - 399
+     - 687
      - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 5``
    * - ``t_X``
      - 8
      - sal_mbd answer once its last condition is met
    * - ``t_R``
-     - 112
-     - ``4 x O + t_C + 3`` with DVM traffic, ``t_C = t_S + DVM_SLOTS + L_S``
+     - 260
+     - ``t_O + t_C + 3`` with DVM traffic, ``t_C`` increased by ``DVM_SLOTS + L_S``
    * - ``t_V``
      - 72
      - One DVM snoop round, ``2 x L_S + 8``
@@ -1764,10 +1819,10 @@ Table 27 gives the terms of the bounds under these conditions.
      - 144
      - DVM jobs ahead in sal_mbd, ``2 x t_V``
    * - ``t_DVM``
-     - 336
+     - 484
      - ``t_J + t_V + t_X + t_R``
    * - ``D_T``
-     - 240
+     - 536
      - Two DVM Completes ahead, ``2 x (t_X + t_R)``
 
 Table 28 gives each bound under these conditions beside the 2,000-cycle
@@ -1785,81 +1840,81 @@ evaluated with the values of Table 27.
      - Requirement (cycles)
    * - Cluster request
      - ``T(0)``
-     - 2,078
+     - 4,115
      - 2,000
    * - I/O request, not held
      - ``T(0)``
-     - 2,078
+     - 4,115
      - 2,000
    * - I/O request held behind one request of its port on the line, or
        behind a held request of its port (the second of a run)
      - ``T(1)``
-     - 4,092
+     - 8,145
      - 2,000
    * - Third of a run of one I/O port on one line
      - ``T(2)``
-     - 6,106
+     - 12,175
      - 2,000
    * - Eighth of a run of one I/O port on one line, the most that the
        hammer conditions allow
      - ``T(7)``
-     - 16,176
+     - 32,325
      - 2,000
    * - Cluster request with DVM traffic
      - ``T(0)`` with ``S_D``
-     - 2,869
+     - 4,906
      - 2,000
    * - Memory barrier of a cluster
      - ``T_MB(0)``
-     - 2,098, and 2,889 with DVM traffic
+     - 4,135, and 4,926 with DVM traffic
      - 2,000
    * - Synchronization barrier of a cluster
      - ``T_SB(0)``
-     - 2,208, and 2,999 with DVM traffic
+     - 4,333, and 5,124 with DVM traffic
      - 2,000
    * - Memory barrier of an I/O port behind a held request of its port
      - ``T_MB(1)``
-     - 4,112
+     - 8,165
      - 2,000
    * - Memory barrier of an I/O port behind the seventh of a run on one
        line, the most that the hammer conditions allow
      - ``T_MB(6)``
-     - 14,182
+     - 28,315
      - 2,000
    * - Synchronization barrier of an I/O port behind a held request of its
        port, and behind the seventh of a run
      - ``T_SB(1)``, ``T_SB(6)``
-     - 4,222 and 14,292
+     - 8,363 and 28,513
      - 2,000
    * - DVM message, no DVM request of its cluster ahead
      - ``T_DM`` with ``D = 0``
-     - 390
+     - 538
      - 2,000
    * - DVM Sync to its R beat, no DVM request of its cluster ahead
      - ``3 x t_B + t_DVM``
-     - 390
+     - 538
      - 2,000
    * - DVM Sync to the CR of its ``SNP_DVM_COMPLETE``, no DVM request of
        its cluster ahead, two DVM Completes ahead at the last target
      - ``T_SC`` with ``D = 0``
-     - 812
+     - 1,108
      - 2,000
    * - DVM Complete behind two DVM Completes of its cluster
      - ``T_DC`` with ``c = 2``, ``j = 0``
-     - 414
+     - 858
      - 2,000
 
-Each DVM message of the cluster ahead adds ``t_DVM`` (336 cycles) to the
-DVM rows, and each DVM Complete ahead adds ``t_X + t_R`` (120 cycles).
+Each DVM message of the cluster ahead adds ``t_DVM`` (484 cycles) to the
+DVM rows, and each DVM Complete ahead adds ``t_X + t_R`` (268 cycles).
 
 The hammer test measures the maximum over all requests from the first VALID
 and checks it against 2,000 cycles. It also reports the maximum from the
 handshake.
 
 **Known limit.** Every line request and barrier row of Table 28 is above the
-2,000-cycle requirement. The bound is 2,078 cycles for a cluster request and
-for an I/O request that is not held, 2,869 cycles for a cluster request under
-DVM traffic, and 16,176 cycles for the eighth of a run of requests of one I/O
+2,000-cycle requirement. The bound is 4,115 cycles for a cluster request and
+for an I/O request that is not held, 4,906 cycles for a cluster request under
+DVM traffic, and 32,325 cycles for the eighth of a run of requests of one I/O
 port to one line. These figures are a known limit of the bound of this
 specification, which takes the worst case of every term for every
 predecessor at once. They are not measured figures, and the requirement is
@@ -1928,7 +1983,7 @@ from new line jobs, so at most one more line job joins those queues ahead of
 it. Its wait for room is then at most one answer from each target, and its
 snoops are answered within ``t_V = 2 x L_S + 8``. The R beat is then offered
 within ``t_X`` and waits for the R channel of its port at most
-``t_R = 4 x O + t_C + 3``. The terms are the beats of the other line
+``t_R = t_O + t_C + 3``. The terms are the beats of the other line
 responses of the port, one hold (section 6.2) and the other R beats that
 sal_mbd can owe the port at the same time. A DVM Complete beat can find a
 barrier half, a message beat and a Sync beat ahead of it. A message or Sync
@@ -1974,7 +2029,7 @@ for up to ``DVM_SLOTS`` DVM snoops in the AC queue and for one answer to free
 an in-flight slot, which adds ``DVM_SLOTS + L_S`` to ``t_S`` and to ``t_C``.
 The R beats that sal_mbd owes a cluster, at most one each for a barrier
 half, a message, a Sync, a DVM Complete and an error response, add up to 5
-cycles to its ``4 x O`` term. ``S`` then becomes
+cycles to its ``t_O`` term. ``S`` then becomes
 ``S_D = S + 3 x (DVM_SLOTS + L_S) + 5``, and every line request bound takes
 ``S_D`` in place of ``S``. A line request that finds a barrier or DVM request
 of its own port ahead of it at the ingress waits ``t_B`` instead of ``t_A``
