@@ -662,9 +662,11 @@ for each.
        224 cycles where ``4 x O`` counts 32. ``S`` reaches about 451 and
        ``T(0)`` about 3,200 cycles.
      - High
-     - None yet. A response could start before its last beat is in only
-       while no other response of its port is ready, as for collation,
-       with ``t_C = max(t_S, L_M)``.
+     - A response that does not yet have all of its beats in the line
+       buffer and its snoops collated starts only while no other response of
+       its port waits to start, and ready responses start ahead of it. A
+       ready response waits behind at most one such start, the hold
+       ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R`` of section 6.2.
      - None yet. The memory model of the hammer test returns each burst
        without gaps.
    * - DR38
@@ -673,8 +675,12 @@ for each.
        wait out of the bound. Counted in full it takes ``S`` to about 515
        and ``T(0)`` to about 3,645 cycles.
      - High
-     - None yet. A bound on the bank wait (for example a read slot kept for
-       requester R streams) would make it a term of ``S``.
+     - Each side of each bank has an owner that moves one bank per cycle,
+       and idle slots go round-robin. A W or CD beat waits at most
+       ``b_W = NUM_WRITERS`` (13) cycles, a memory R beat 12 and a read
+       ``b_R = NUM_READERS - 1`` (8). Section 6.2 counts them in ``t_K``,
+       ``t_Q``, ``t_M``, ``t_C``, ``t_O`` and ``t_W``, which takes ``T(0)``
+       to 4,115 cycles.
      - None yet.
    * - DR39
      - C0 owes three DVM Completes, for Syncs of C1, C2 and C3. The second
