@@ -663,8 +663,9 @@ for each.
        ``T(0)`` about 3,200 cycles.
      - High
      - A response that does not yet have all of its beats in the line
-       buffer and its snoops collated starts only while no other response of
-       its port waits to start, and ready responses start ahead of it. A
+       buffer and its snoops collated starts only while it is the only
+       response queued for its port's R channel, and ready responses start
+       ahead of it. A
        ready response waits behind at most one such start, the hold
        ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R`` of section 6.2.
      - None yet. The memory model of the hammer test returns each burst

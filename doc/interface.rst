@@ -974,7 +974,7 @@ ReadUnique.
 the block. The last R beat, a dataless R and a B are sent only after all
 snoop responses of the request have been collated. A response that still
 waits for data or for snoop responses starts on its port's R channel only
-while no other response of the port waits to start, and responses that have
+while it is the only response queued for that channel, and responses that have
 all their data and snoop responses may start ahead of it (section 6.2).
 
 **Rule R1.** No request releases its line until the memory port has taken the
@@ -1653,8 +1653,8 @@ are:
   is *ready* once all of its beats are in the line buffer and its snoops are
   collated. Ready responses of a port start on its R channel oldest first,
   behind any older response with the same ID. A response that is not ready
-  starts only while no other response of its port waits to start, so a ready
-  response waits behind at most one such response. That response has its
+  starts only while it is the only response queued for its port's R channel,
+  so a ready response waits behind at most one such response. That response has its
   last snoop answered within ``t_S`` or its last memory beat within ``L_M``,
   its data written within ``t_K`` of that, and each of its beats read with
   its own bank wait.
