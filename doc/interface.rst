@@ -1620,6 +1620,34 @@ requests of one I/O port to one line, each sent before the one ahead has
 released the line, ``m = k - 1``. The cost of such a run falls on the port
 that sends it, and ``T(0)`` holds for every other request.
 
+**Line buffer banks.** The line buffer has one bank for each beat of a line,
+and each bank takes one write and gives one read per cycle. Its writers are
+the W data of each port, the CD data of each cluster and the R data of each
+memory port, ``NUM_WRITERS = NUM_PORTS + NUM_CLUSTERS + 2``. Its readers are
+the R stream of each port and the W data of each memory port,
+``NUM_READERS = NUM_PORTS + 2``. Each side of a bank has one owner a cycle.
+Ownership passes to the next client every cycle, and a client that owns bank
+``b`` in one cycle owns bank ``b + 1`` in the next. A slot that its owner
+leaves idle goes round-robin to the other clients. A beat therefore waits at
+its bank at most:
+
+- ``b_W = NUM_WRITERS`` cycles for a W or CD beat, counted from its first
+  VALID, of which one cycle registers its request,
+- ``NUM_WRITERS - 1`` cycles for a memory R beat, counted from its entry into
+  the fill register of its memory port, and
+- ``b_R = NUM_READERS - 1`` cycles for a read by an R stream or by a memory
+  write.
+
+The bound counts ``b_W`` for a memory R beat too. A burst whose beats are
+asked for one per cycle in increasing beat order waits at most once, for its
+first beat, and keeps its slots after that. The bound uses this for the R
+stream of a ready response, which runs one beat per cycle while R is ready,
+for the data of a memory write, which is read one beat per cycle, and for
+the W data of a write, which the hammer conditions offer one beat per cycle.
+It counts a wait for every CD and memory R beat, because memory can
+interleave the beats of two reads, a cluster can leave gaps between CD beats
+and a CD burst wraps.
+
 **Terms of S.** With ``K`` lines in use, ``K_M`` lines with memory traffic
 (non-snooping ones included), ``L_S`` the snoop answer latency, ``L_M`` the
 memory latency, ``O`` the outstanding requests of one port and ``L_A`` the
@@ -1654,50 +1682,22 @@ are:
   collated. Ready responses of a port start on its R channel oldest first,
   behind any older response with the same ID. A response that is not ready
   starts only while it is the only response queued for its port's R channel,
-  so a ready response waits behind at most one such response. That response has its
-  last snoop answered within ``t_S`` or its last memory beat within ``L_M``,
-  its data written within ``t_K`` of that, and each of its beats read with
-  its own bank wait.
+  so a ready response waits behind at most one such response. That response
+  has its last snoop answered within ``t_S`` or its last memory beat within
+  ``L_M``, its data written within ``t_K`` of that, and each of its beats
+  read with its own bank wait.
 - ``t_O = O x (BEATS_PER_LINE + b_R)``, the R beats of the ready responses of
   the port, each response waiting once for its first bank. A B takes one
   cycle of the B channel, which this term also covers.
 - ``L_A``, the acknowledge of a cluster request, which holds the line
   (section 5.5).
 
-**Line buffer banks.** The line buffer has one bank for each beat of a line,
-and each bank takes one write and gives one read per cycle. Its writers are
-the W data of each port, the CD data of each cluster and the R data of each
-memory port, ``NUM_WRITERS = NUM_PORTS + NUM_CLUSTERS + 2``. Its readers are
-the R stream of each port and the W data of each memory port,
-``NUM_READERS = NUM_PORTS + 2``. Each side of a bank has one owner a cycle.
-Ownership passes to the next client every cycle, and a client that owns bank
-``b`` in one cycle owns bank ``b + 1`` in the next. A slot that its owner
-leaves idle goes round-robin to the other clients. A beat therefore waits at
-its bank at most:
-
-- ``b_W = NUM_WRITERS`` cycles for a W or CD beat, counted from its first
-  VALID, of which one cycle registers its request,
-- ``NUM_WRITERS - 1`` cycles for a memory R beat, counted from its entry into
-  the fill register of its memory port, and
-- ``b_R = NUM_READERS - 1`` cycles for a read by an R stream or by a memory
-  write.
-
-The bound counts ``b_W`` for a memory R beat too. A burst whose beats are
-asked for one per cycle in increasing beat order waits at most once, for its
-first beat, and keeps its slots after that. The bound uses this for the R
-stream of a ready response, which runs one beat per cycle while R is ready,
-for the data of a memory write, which is read one beat per cycle, and for
-the W data of a write, which the hammer conditions offer one beat per cycle.
-It counts a wait for every CD and memory R beat, because memory can
-interleave the beats of two reads, a cluster can leave gaps between CD beats
-and a CD burst wraps.
-
 A write needs its W beats before its memory write. They are written into its
 line from its admission, behind the beats of at most three earlier writes of
 its port, and the W data of each write waits once at its first bank. That
-takes at most ``t_D = 4 x (BEATS_PER_LINE + b_W)`` cycles. The time of a write up to
-its B, ``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, is therefore within
-``S`` under the hammer conditions (Table 27).
+takes at most ``t_D = 4 x (BEATS_PER_LINE + b_W)`` cycles. The time of a
+write up to its B, ``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, is
+therefore within ``S`` under the hammer conditions (Table 27).
 
 **Terms of t_A and W.** A request that enters its address register is
 admitted three cycles later, plus one cycle for each older request of another
