@@ -1294,36 +1294,34 @@ responses like any other.
        it. One dataless R beat follows.
 
 The target set of a DVM message or Sync is fixed when it is forwarded. A
-target that leaves the domain later still answers what it was sent. The
-snoops of two Syncs can reach two targets in different orders, because a DVM
-job that waits for room at one cluster does not hold back DVM jobs to other
-clusters. A target therefore completes the Syncs in its own AC order, so that each DVM
-Complete follows the DVM messages that the target received ahead of that
-Sync. When no
-other cluster is in the domain, the R beat and, for a Sync, the DVM Complete
-snoop follow without waiting.
+target that leaves the domain later still answers what it was sent. The snoops
+of two Syncs can reach two targets in different orders, because a DVM job that
+waits for room at one cluster does not hold back DVM jobs to other clusters. A
+target therefore completes the Syncs in its own AC order, so that each DVM
+Complete follows the DVM messages that the target received ahead of that Sync.
+When no other cluster is in the domain, the R beat and, for a Sync, the DVM
+Complete snoop follow without waiting.
 
-A Sync stops counting against its originator at the later of the CR
-handshake of its ``SNP_DVM_COMPLETE`` snoop and the R handshake of the Sync,
-whatever other DVM snoops are still outstanding (requester rule 9). Call that
-cycle ``E``.
-A new Sync from that cluster whose AR handshake is at ``E`` or later is
-accepted. sal_mbd decides on the new Sync when it arrives there, between 3
-and ``t_B`` cycles after its handshake (section 6.4), so a Sync handshaken
-shortly before ``E`` may be accepted or refused, and the outcome is free. The
-window is the ``t_B - 2`` cycles before ``E``, which is 16 cycles at full
-size. The snoop engine reports the CR of a ``SNP_DVM_COMPLETE`` snoop to
-sal_mbd from a register, and an R handshake also reaches sal_mbd a cycle
-late, so the window is the same whichever event is ``E``. A Sync to be refused also waits in sal_mbd
-until the one error register of sal_mbd is free, and the window grows by
-that wait, which arises only while second barriers or Syncs of other ports
-are refused at the same time. A Sync that reaches the sal_mbd register of
-its port behind earlier DVM messages or DVM Completes of its own cluster,
-which wait there for their records, is decided only when they have been
-taken, up to ``D`` later (section 6.4), and the window grows by that wait
-too. With no other request at the ingress and no other refusal the window
-shrinks to the 1 cycle before ``E``. A Sync handshaken before the window gets
-SLVERR as a second outstanding Sync (Table 29).
+A Sync stops counting against its originator at the later of the CR handshake
+of its ``SNP_DVM_COMPLETE`` snoop and the R handshake of the Sync, whatever
+other DVM snoops are still outstanding (requester rule 9). Call that cycle
+``E``. A new Sync from that cluster whose AR handshake is at ``E`` or later is
+accepted. sal_mbd decides on the new Sync when it arrives there, between 3 and
+``t_B`` cycles after its handshake (section 6.4), so a Sync handshaken shortly
+before ``E`` may be accepted or refused, and the outcome is free. The window
+is the ``t_B - 2`` cycles before ``E``, which is 16 cycles at full size. The
+snoop engine reports the CR of a ``SNP_DVM_COMPLETE`` snoop to sal_mbd from a
+register, and an R handshake also reaches sal_mbd a cycle late, so the window
+is the same whichever event is ``E``. A Sync to be refused also waits in
+sal_mbd until the one error register of sal_mbd is free, and the window grows
+by that wait, which arises only while second barriers or Syncs of other ports
+are refused at the same time. A Sync that reaches the sal_mbd register of its
+port behind earlier DVM messages or DVM Completes of its own cluster, which
+wait there for their records, is decided only when they have been taken, up to
+``D`` later (section 6.4), and the window grows by that wait too. With no
+other request at the ingress and no other refusal the window shrinks to the 1
+cycle before ``E``. A Sync handshaken before the window gets SLVERR as a
+second outstanding Sync (Table 29).
 
 4.9 Filter victims
 ------------------
@@ -1811,7 +1809,8 @@ Table 27 gives the terms of the bounds under these conditions.
      - sal_mbd answer once its last condition is met
    * - ``t_R``
      - 260
-     - ``t_O + t_C + 3`` with DVM traffic, ``t_C`` increased by ``DVM_SLOTS + L_S``
+     - ``t_O + t_C + 3`` with DVM traffic, ``t_C`` increased by
+       ``DVM_SLOTS + L_S``
    * - ``t_V``
      - 72
      - One DVM snoop round, ``2 x L_S + 8``
@@ -1976,22 +1975,21 @@ covers.
 has three sources of DVM jobs (its message, its Sync and the
 ``SNP_DVM_COMPLETE`` of its Sync), and a job waits in sal_mbd behind at most
 one job of every other source. The snoop engine holds ``DVM_SLOTS`` (4) DVM
-jobs at a time for all ports, so a job is taken within
-``t_J = (ceil(3 x NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that has
-waited one cycle in the snoop engine withholds the queue room of its targets
-from new line jobs, so at most one more line job joins those queues ahead of
-it. Its wait for room is then at most one answer from each target, and its
-snoops are answered within ``t_V = 2 x L_S + 8``. The R beat is then offered
-within ``t_X`` and waits for the R channel of its port at most
-``t_R = t_O + t_C + 3``. The terms are the beats of the other line
-responses of the port, one hold (section 6.2) and the other R beats that
-sal_mbd can owe the port at the same time. A DVM Complete beat can find a
-barrier half, a message beat and a Sync beat ahead of it. A message or Sync
-beat finds at most the beats of the two other DVM kinds, because a barrier
-half waits for the DVM beats that were owed when it arrived and requester
-rule 8 keeps a cluster from sending a message or Sync while its barrier is
-outstanding. One DVM job thus takes ``t_DVM = t_J + t_V + t_X + t_R`` from its arrival in sal_mbd
-to the R handshake of its beat.
+jobs at a time for all ports, so a job is taken within ``t_J = (ceil(3 x
+NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that has waited one cycle in
+the snoop engine withholds the queue room of its targets from new line jobs,
+so at most one more line job joins those queues ahead of it. Its wait for room
+is then at most one answer from each target, and its snoops are answered
+within ``t_V = 2 x L_S + 8``. The R beat is then offered within ``t_X`` and
+waits for the R channel of its port at most ``t_R = t_O + t_C + 3``. The terms
+are the beats of the other line responses of the port, one hold (section 6.2)
+and the other R beats that sal_mbd can owe the port at the same time. A DVM
+Complete beat can find a barrier half, a message beat and a Sync beat ahead of
+it. A message or Sync beat finds at most the beats of the two other DVM kinds,
+because a barrier half waits for the DVM beats that were owed when it arrived
+and requester rule 8 keeps a cluster from sending a message or Sync while its
+barrier is outstanding. One DVM job thus takes ``t_DVM = t_J + t_V + t_X +
+t_R`` from its arrival in sal_mbd to the R handshake of its beat.
 
 **DVM requests of one cluster.** The sal_mbd request register of a port holds
 one request, and a request leaves it only when sal_mbd takes it. A Sync is
@@ -2206,7 +2204,8 @@ mid-traffic behaves the same way.
 The APB slave has no wait states. PRDATA and PSLVERR are registered at the
 edge that ends the setup phase, so a read returns the register value of the
 setup cycle. An access to an offset not in Table 30, or a write to a read-only
-register, gets PSLVERR with PRDATA 0, and the write has no effect. Reserved bits read 0 and ignore writes. Table 30 gives the map.
+register, gets PSLVERR with PRDATA 0, and the write has no effect. Reserved
+bits read 0 and ignore writes. Table 30 gives the map.
 
 .. list-table:: Table 30. Register map
    :header-rows: 1
@@ -2383,9 +2382,10 @@ Table 31 gives the register fields.
 
 ``ID`` reads 0x5341_0100 in release 1.0. ``CONFIG`` reads 0x100B_4034 at full
 size and 0x1008_1034 at layout size. An error in the same cycle as a clear of
-the log is logged as the first error after the clear. ``o_interrupt`` is the AND of IRQ_STATUS bit 0 and
-IRQ_ENABLE bit 0, registered, so it follows them one cycle later. A write to
-MODE or CLUSTER_EN takes effect in the cycle after its access phase.
+the log is logged as the first error after the clear. ``o_interrupt`` is the
+AND of IRQ_STATUS bit 0 and IRQ_ENABLE bit 0, registered, so it follows them
+one cycle later. A write to MODE or CLUSTER_EN takes effect in the cycle after
+its access phase.
 
 10.3 Modes and drain
 --------------------
