@@ -681,7 +681,7 @@ for each.
        ``b_W = NUM_WRITERS`` (13) cycles, a memory R beat 12 and a read
        ``b_R = NUM_READERS - 1`` (8). Section 6.2 counts them in ``t_K``,
        ``t_Q``, ``t_M``, ``t_C``, ``t_O`` and ``t_W``, which takes ``T(0)``
-       to 4,115 cycles.
+       to 4,130 cycles.
      - None yet.
    * - DR39
      - C0 owes three DVM Completes, for Syncs of C1, C2 and C3. The second

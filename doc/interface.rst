@@ -1666,15 +1666,16 @@ are:
 - ``t_K = BEATS_PER_LINE x b_W``, the line data of the request (CD beats or
   memory R beats) written into the line buffer, each beat waiting at its
   bank.
-- ``t_Q = L_M + BEATS_PER_LINE + b_R``, the wait for a free slot of the
+- ``t_Q = L_M + BEATS_PER_LINE + b_R + 1``, the wait for a free slot of the
   memory port when all four slots hold requests that wait for the B of an
   earlier write. That write is already issued, so its last W beat leaves
-  within ``BEATS_PER_LINE + b_R`` cycles and its B comes ``L_M`` after that.
-- ``t_M = (BEATS_PER_LINE + b_R) x (K_M - 1) + 6 + b_R + L_M``, one memory
+  within ``BEATS_PER_LINE + b_R + 1`` cycles, the last one in the W register
+  of the memory port, and its B comes ``L_M`` after that.
+- ``t_M = (BEATS_PER_LINE + b_R) x (K_M - 1) + 7 + b_R + L_M``, one memory
   access behind the accesses of the other lines in the port queue. A read
   ahead holds AR for one cycle, but a write ahead holds W for its four beats
   and the bank wait of its first beat, so each other line is counted as a
-  write.
+  write. The constant 7 includes the cycle of the W register.
 - ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``, the hold. A response
   is *ready* once all of its beats are in the line buffer and its snoops are
   collated. Ready responses of a port start on its R channel oldest first,
@@ -1772,10 +1773,10 @@ Table 27 gives the terms of the bounds under these conditions.
      - 52
      - ``BEATS_PER_LINE x b_W``
    * - ``t_Q``
-     - 44
-     - ``L_M = 32``, four W beats and ``b_R``
+     - 45
+     - ``L_M = 32``, four W beats, ``b_R`` and the W register
    * - ``t_M``
-     - 154
+     - 155
      - ``K_M = 10``, ``L_M = 32``
    * - ``t_C``
      - 125
@@ -1787,13 +1788,13 @@ Table 27 gives the terms of the bounds under these conditions.
      - 4
      -
    * - ``S``
-     - 574
+     - 576
      - Sum of the eight terms above
    * - ``t_D``
      - 68
      - W beats of four writes, ``4 x (BEATS_PER_LINE + b_W)``
    * - Write to its B
-     - 278
+     - 280
      - ``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, within ``S``
    * - ``t_B``
      - 18
@@ -1802,7 +1803,7 @@ Table 27 gives the terms of the bounds under these conditions.
      - 53
      - ``2 x t_B + t_W``
    * - ``S_D``
-     - 687
+     - 689
      - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 5``
    * - ``t_X``
      - 8
@@ -1839,51 +1840,51 @@ evaluated with the values of Table 27.
      - Requirement (cycles)
    * - Cluster request
      - ``T(0)``
-     - 4,115
+     - 4,130
      - 2,000
    * - I/O request, not held
      - ``T(0)``
-     - 4,115
+     - 4,130
      - 2,000
    * - I/O request held behind one request of its port on the line, or
        behind a held request of its port (the second of a run)
      - ``T(1)``
-     - 8,145
+     - 8,174
      - 2,000
    * - Third of a run of one I/O port on one line
      - ``T(2)``
-     - 12,175
+     - 12,218
      - 2,000
    * - Eighth of a run of one I/O port on one line, the most that the
        hammer conditions allow
      - ``T(7)``
-     - 32,325
+     - 32,438
      - 2,000
    * - Cluster request with DVM traffic
      - ``T(0)`` with ``S_D``
-     - 4,906
+     - 4,921
      - 2,000
    * - Memory barrier of a cluster
      - ``T_MB(0)``
-     - 4,135, and 4,926 with DVM traffic
+     - 4,150, and 4,941 with DVM traffic
      - 2,000
    * - Synchronization barrier of a cluster
      - ``T_SB(0)``
-     - 4,333, and 5,124 with DVM traffic
+     - 4,350, and 5,141 with DVM traffic
      - 2,000
    * - Memory barrier of an I/O port behind a held request of its port
      - ``T_MB(1)``
-     - 8,165
+     - 8,194
      - 2,000
    * - Memory barrier of an I/O port behind the seventh of a run on one
        line, the most that the hammer conditions allow
      - ``T_MB(6)``
-     - 28,315
+     - 28,414
      - 2,000
    * - Synchronization barrier of an I/O port behind a held request of its
        port, and behind the seventh of a run
      - ``T_SB(1)``, ``T_SB(6)``
-     - 8,363 and 28,513
+     - 8,394 and 28,614
      - 2,000
    * - DVM message, no DVM request of its cluster ahead
      - ``T_DM`` with ``D = 0``
@@ -1911,9 +1912,9 @@ and checks it against 2,000 cycles. It also reports the maximum from the
 handshake.
 
 **Known limit.** Every line request and barrier row of Table 28 is above the
-2,000-cycle requirement. The bound is 4,115 cycles for a cluster request and
-for an I/O request that is not held, 4,906 cycles for a cluster request under
-DVM traffic, and 32,325 cycles for the eighth of a run of requests of one I/O
+2,000-cycle requirement. The bound is 4,130 cycles for a cluster request and
+for an I/O request that is not held, 4,921 cycles for a cluster request under
+DVM traffic, and 32,438 cycles for the eighth of a run of requests of one I/O
 port to one line. These figures are a known limit of the bound of this
 specification, which takes the worst case of every term for every
 predecessor at once. They are not measured figures, and the requirement is
