@@ -680,8 +680,8 @@ for each.
        and idle slots go round-robin. A W or CD beat waits at most
        ``b_W = NUM_WRITERS`` (13) cycles, a memory R beat 12 and a read
        ``b_R = NUM_READERS - 1`` (8). Section 6.2 counts them in ``t_K``,
-       ``t_Q``, ``t_M``, ``t_C``, ``t_O`` and ``t_W``, which takes ``T(0)``
-       to 4,130 cycles.
+       ``t_Q``, ``t_M``, ``t_C``, ``t_O`` and ``t_W``, and Table 28 gives
+       the bounds that follow.
      - None yet.
    * - DR39
      - C0 owes three DVM Completes, for Syncs of C1, C2 and C3. The second
@@ -693,8 +693,8 @@ for each.
      - A DVM request first waits for the DVM requests of its cluster that
        are outstanding at its first VALID, ``D = j x t_DVM + c x (t_X +
        t_R)`` (section 6.4). Table 28 gives ``T_DC`` with two DVM Completes
-       ahead (414 cycles) and the Sync row with two DVM Completes ahead at
-       the last target (812 cycles).
+       ahead and the Sync row with two DVM Completes ahead at the last
+       target.
      - None yet.
    * - DR40
      - The R beat of a Sync of C0 waits behind a started response while
@@ -733,9 +733,8 @@ for each.
        a write ahead holds the W channel for four beats. Three writes ahead
        give 48 to 52 cycles against 47.
      - Low
-     - ``t_M = BEATS_PER_LINE x (K_M - 1) + 6 + L_M`` counts every other
-       line in the port queue as a write, 74 cycles under the hammer
-       conditions (section 6.2).
+     - ``t_M`` counts every other line in the port queue as a write of
+       ``BEATS_PER_LINE`` beats (section 6.2).
      - None yet.
    * - DR44
      - ``t_R`` counts the line responses of the port but not the other
