@@ -665,11 +665,11 @@ for each.
      - A response that does not yet have all of its beats in the line
        buffer and its snoops collated starts only while it is the only
        response queued for its port's R channel, and ready responses start
-       ahead of it. A
-       ready response waits behind at most one such start, the hold
-       ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R`` of section 6.2.
-     - None yet. The memory model of the hammer test returns each burst
-       without gaps.
+       ahead of it. A ready response waits behind at most one such start,
+       the hold ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R`` of
+       section 6.2.
+     - review4_ready_behind_started (make test). Not run on
+       the fixed design when this row was written.
    * - DR38
      - The line buffer banks serve 13 writers and 9 readers in turn, so an
        R beat can wait 8 cycles and a W beat 12. Section 6.2 leaves this
@@ -682,7 +682,8 @@ for each.
        ``b_R = NUM_READERS - 1`` (8). Section 6.2 counts them in ``t_K``,
        ``t_Q``, ``t_M``, ``t_C``, ``t_O`` and ``t_W``, and Table 28 gives
        the bounds that follow.
-     - None yet.
+     - review4_line_buffer_storm (make test). Not run on
+       the fixed design when this row was written.
    * - DR39
      - C0 owes three DVM Completes, for Syncs of C1, C2 and C3. The second
        waits in the sal_mbd register of C0 until the R handshake of the
@@ -707,7 +708,8 @@ for each.
      - Requester rule 9 now ends a Sync at the later of the CR handshake of
        its ``SNP_DVM_COMPLETE`` snoop and its R handshake, as section 4.8
        does, so the cluster waits for both before it sends a second Sync.
-     - None yet.
+     - review4_sync_behind_started (make test). Not run on
+       the fixed design when this row was written.
    * - DR41
      - A DVM job does not hold back other DVM jobs. A Sync of C2 that waits
        for room at C0 can be passed by a Sync of C0, so C1 sees the Sync of
@@ -718,7 +720,8 @@ for each.
      - A DVM Complete completes the Sync whose ``SNP_DVM_SYNC`` reached that
        cluster first, in its AC order (Table 25), and a cluster sends its DVM
        Completes in that order (requester rule 9).
-     - None yet.
+     - review4_sync_passes_waiting (make test). Not run on
+       the fixed design when this row was written.
    * - DR42
      - A ReadClean of C0 hits UniqueDirty in C1 while all four slots of the
        memory port are held. C0 acknowledges and sends an Evict of the line,
