@@ -719,7 +719,10 @@ for each.
      - Medium
      - A DVM Complete completes the Sync whose ``SNP_DVM_SYNC`` reached that
        cluster first, in its AC order (Table 25), and a cluster sends its DVM
-       Completes in that order (requester rule 9).
+       Completes in that order (requester rule 9). The snoop engine takes one
+       DVM job at a time into the snoop queues of all its targets, so no DVM
+       job passes another at any target and the AC order is the order in
+       which sal_mbd forwards the jobs, which sal_mbd_dvm uses.
      - review4_sync_passes_waiting (make test). Not run on
        the fixed design when this row was written.
    * - DR42

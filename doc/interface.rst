@@ -1294,11 +1294,12 @@ responses like any other.
        it. One dataless R beat follows.
 
 The target set of a DVM message or Sync is fixed when it is forwarded. A
-target that leaves the domain later still answers what it was sent. The snoops
-of two Syncs can reach two targets in different orders, because a DVM job that
-waits for room at one cluster does not hold back DVM jobs to other clusters. A
-target therefore completes the Syncs in its own AC order, so that each DVM
-Complete follows the DVM messages that the target received ahead of that Sync.
+target that leaves the domain later still answers what it was sent. A target
+completes the Syncs in its own AC order, so that each DVM Complete follows the
+DVM messages that the target received ahead of that Sync. The snoop engine
+takes one DVM job at a time, into the snoop queues of all its targets at once,
+so every cluster receives the DVM snoops in the order in which the jobs were
+taken.
 When no other cluster is in the domain, the R beat and, for a Sync, the DVM
 Complete snoop follow without waiting.
 
@@ -1459,9 +1460,9 @@ resource.
        for that of the previous DVM Complete. Later DVM requests of the
        cluster wait behind them (section 6.4).
    * - Syncs of two clusters with a common target
-     - The target may receive their ``SNP_DVM_SYNC`` snoops in either order.
-       Its first DVM Complete completes the Sync whose snoop it received
-       first.
+     - Every target receives their ``SNP_DVM_SYNC`` snoops in the same
+       order, and its first DVM Complete completes the Sync whose snoop it
+       received first.
    * - DVM Complete and a barrier of its own cluster
      - The DVM Complete is taken and answered while the barrier waits
        (requester rule 8).
