@@ -662,12 +662,12 @@ for each.
        224 cycles where ``4 x O`` counts 32. ``S`` reaches about 451 and
        ``T(0)`` about 3,200 cycles.
      - High
-     - A response that does not yet have all of its beats in the line
-       buffer and its snoops collated starts only while it is the only
-       response queued for its port's R channel, and ready responses start
-       ahead of it. A ready response waits behind at most one such start,
-       the hold ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R`` of
-       section 6.2.
+     - A response that does not yet have its whole line in the line buffer
+       and its snoops collated starts only while it is the only response
+       queued for its port's R channel. A ready response waits behind at
+       most one such start, and the responses ahead of it that are not
+       ready wait for their data at the same time. Section 6.2 counts the
+       hold as ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``.
      - review4_ready_behind_started (make test). Not run on
        the fixed design when this row was written.
    * - DR38

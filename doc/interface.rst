@@ -972,10 +972,10 @@ ReadUnique.
 
 **Response timing.** The first R beats are sent as soon as their data is in
 the block. The last R beat, a dataless R and a B are sent only after all
-snoop responses of the request have been collated. A response that still
-waits for data or for snoop responses starts on its port's R channel only
-while it is the only response queued for that channel, and responses that have
-all their data and snoop responses may start ahead of it (section 6.2).
+snoop responses of the request have been collated. The responses of a port
+start on its R channel in the order in which they were queued for it. A
+response that still waits for data or for snoop responses starts only while it
+is the only response queued for that channel (section 6.2).
 
 **Rule R1.** No request releases its line until the memory port has taken the
 AW and all W beats of each write the request owes, whatever R handshake or
@@ -1678,14 +1678,15 @@ are:
   and the bank wait of its first beat, so each other line is counted as a
   write. The constant 7 includes the cycle of the W register.
 - ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``, the hold. A response
-  is *ready* once all of its beats are in the line buffer and its snoops are
-  collated. Ready responses of a port start on its R channel oldest first,
-  behind any older response with the same ID. A response that is not ready
-  starts only while it is the only response queued for its port's R channel,
-  so a ready response waits behind at most one such response. That response
-  has its last snoop answered within ``t_S`` or its last memory beat within
-  ``L_M``, its data written within ``t_K`` of that, and each of its beats
-  read with its own bank wait.
+  is *ready* once its whole line is in the line buffer and its snoops are
+  collated. The responses of a port start on its R channel in the order in
+  which they were queued. A response that is not ready starts only while it
+  is the only response queued for the channel, so a ready response waits
+  behind at most one such early start. The responses queued ahead of it that
+  are not ready wait for their data at the same time. Each of them has its
+  last snoop answered within ``t_S`` or its last memory beat within ``L_M``
+  and its data written within ``t_K`` of that, and the beats of the early
+  start are each read with their own bank wait.
 - ``t_O = O x (BEATS_PER_LINE + b_R)``, the R beats of the ready responses of
   the port, each response waiting once for its first bank. A B takes one
   cycle of the B channel, which this term also covers.
