@@ -1633,7 +1633,7 @@ its bank at most:
 - ``b_W = NUM_WRITERS`` cycles for a W or CD beat, counted from its first
   VALID, of which one cycle registers its request,
 - ``NUM_WRITERS - 1`` cycles for a memory R beat, counted from its entry into
-  the fill register of its memory port, and
+  the fill register that the line buffer keeps for its memory port, and
 - ``b_R = NUM_READERS - 1`` cycles for a read by an R stream or by a memory
   write.
 
