@@ -691,11 +691,12 @@ for each.
        about 360 cycles against ``T_DC``. A waiting DVM message of the
        cluster adds ``t_DVM`` more.
      - Medium
-     - A DVM request first waits for the DVM requests of its cluster that
-       are outstanding at its first VALID, ``D = j x t_DVM + c x (t_X +
-       t_R)`` (section 6.4). Table 28 gives ``T_DC`` with two DVM Completes
-       ahead and the Sync row with two DVM Completes ahead at the last
-       target.
+     - sal_mbd queues the R beats of up to ``NUM_CLUSTERS`` DVM Completes
+       per cluster, so a DVM Complete is taken at once and only a DVM
+       message of the cluster holds the register, ``D = j x t_DVM``
+       (section 6.4). ``t_R`` counts the beats of two earlier DVM Completes
+       ahead of a DVM Complete, and Table 28 gives ``T_DC`` and the Sync
+       row with them.
      - None yet.
    * - DR40
      - The R beat of a Sync of C0 waits behind a started response while

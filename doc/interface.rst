@@ -1317,9 +1317,9 @@ is the same whichever event is ``E``. A Sync to be refused also waits in
 sal_mbd until the one error register of sal_mbd is free, and the window grows
 by that wait, which arises only while second barriers or Syncs of other ports
 are refused at the same time. A Sync that reaches the sal_mbd register of its
-port behind earlier DVM messages or DVM Completes of its own cluster, which
-wait there for their records, is decided only when they have been taken, up to
-``D`` later (section 6.4), and the window grows by that wait too. With no
+port behind earlier DVM messages of its own cluster, which wait there for
+their records, is decided only when they have been taken, up to ``D`` later
+(section 6.4), and the window grows by that wait too. With no
 other request at the ingress and no other refusal the window shrinks to the 1
 cycle before ``E``. A Sync handshaken before the window gets SLVERR as a
 second outstanding Sync (Table 29).
@@ -1456,9 +1456,9 @@ resource.
        waits.
    * - DVM requests of one cluster
      - Taken by sal_mbd in handshake order. A DVM message waits for the R
-       handshake of the previous message of the cluster, and a DVM Complete
-       for that of the previous DVM Complete. Later DVM requests of the
-       cluster wait behind them (section 6.4).
+       handshake of the previous message of the cluster, and later DVM
+       requests of the cluster wait behind it. DVM Completes are answered in
+       arrival order (section 6.4).
    * - Syncs of two clusters with a common target
      - Every target receives their ``SNP_DVM_SYNC`` snoops in the same
        order, and its first DVM Complete completes the Sync whose snoop it
@@ -1805,14 +1805,14 @@ Table 27 gives the terms of the bounds under these conditions.
      - 53
      - ``2 x t_B + t_W``
    * - ``S_D``
-     - 689
-     - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 5``
+     - 691
+     - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 7``
    * - ``t_X``
      - 8
      - sal_mbd answer once its last condition is met
    * - ``t_R``
-     - 260
-     - ``t_O + t_C + 3`` with DVM traffic, ``t_C`` increased by
+     - 262
+     - ``t_O + t_C + 5`` with DVM traffic, ``t_C`` increased by
        ``DVM_SLOTS + L_S``
    * - ``t_V``
      - 72
@@ -1821,11 +1821,8 @@ Table 27 gives the terms of the bounds under these conditions.
      - 144
      - DVM jobs ahead in sal_mbd, ``2 x t_V``
    * - ``t_DVM``
-     - 484
+     - 486
      - ``t_J + t_V + t_X + t_R``
-   * - ``D_T``
-     - 536
-     - Two DVM Completes ahead, ``2 x (t_X + t_R)``
 
 Table 28 gives each bound under these conditions beside the 2,000-cycle
 requirement, which the hammer tests measure from the first VALID. The
@@ -1864,15 +1861,15 @@ evaluated with the values of Table 27.
      - 2,000
    * - Cluster request with DVM traffic
      - ``T(0)`` with ``S_D``
-     - 4,921
+     - 4,935
      - 2,000
    * - Memory barrier of a cluster
      - ``T_MB(0)``
-     - 4,150, and 4,941 with DVM traffic
+     - 4,150, and 4,955 with DVM traffic
      - 2,000
    * - Synchronization barrier of a cluster
      - ``T_SB(0)``
-     - 4,350, and 5,141 with DVM traffic
+     - 4,350, and 5,155 with DVM traffic
      - 2,000
    * - Memory barrier of an I/O port behind a held request of its port
      - ``T_MB(1)``
@@ -1890,24 +1887,24 @@ evaluated with the values of Table 27.
      - 2,000
    * - DVM message, no DVM request of its cluster ahead
      - ``T_DM`` with ``D = 0``
-     - 538
+     - 540
      - 2,000
    * - DVM Sync to its R beat, no DVM request of its cluster ahead
      - ``3 x t_B + t_DVM``
-     - 538
+     - 540
      - 2,000
-   * - DVM Sync to the CR of its ``SNP_DVM_COMPLETE``, no DVM request of
-       its cluster ahead, two DVM Completes ahead at the last target
-     - ``T_SC`` with ``D = 0``
-     - 1,108
+   * - DVM Sync to the CR of its ``SNP_DVM_COMPLETE``, no DVM message of
+       its cluster or of the last target ahead
+     - ``T_SC`` with ``D = D_T = 0``
+     - 572
      - 2,000
    * - DVM Complete behind two DVM Completes of its cluster
-     - ``T_DC`` with ``c = 2``, ``j = 0``
-     - 858
+     - ``T_DC`` with ``D = 0``
+     - 324
      - 2,000
 
-Each DVM message of the cluster ahead adds ``t_DVM`` (484 cycles) to the
-DVM rows, and each DVM Complete ahead adds ``t_X + t_R`` (268 cycles).
+Each DVM message of the cluster ahead adds ``t_DVM`` (486 cycles) to the
+DVM rows.
 
 The hammer test measures the maximum over all requests from the first VALID
 and checks it against 2,000 cycles. It also reports the maximum from the
@@ -1915,7 +1912,7 @@ handshake.
 
 **Known limit.** Every line request and barrier row of Table 28 is above the
 2,000-cycle requirement. The bound is 4,130 cycles for a cluster request and
-for an I/O request that is not held, 4,921 cycles for a cluster request under
+for an I/O request that is not held, 4,935 cycles for a cluster request under
 DVM traffic, and 32,438 cycles for the eighth of a run of requests of one I/O
 port to one line. These figures are a known limit of the bound of this
 specification, which takes the worst case of every term for every
@@ -1984,30 +1981,32 @@ the snoop engine withholds the queue room of its targets from new line jobs,
 so at most one more line job joins those queues ahead of it. Its wait for room
 is then at most one answer from each target, and its snoops are answered
 within ``t_V = 2 x L_S + 8``. The R beat is then offered within ``t_X`` and
-waits for the R channel of its port at most ``t_R = t_O + t_C + 3``. The terms
+waits for the R channel of its port at most ``t_R = t_O + t_C + 5``. The terms
 are the beats of the other line responses of the port, one hold (section 6.2)
 and the other R beats that sal_mbd can owe the port at the same time. A DVM
-Complete beat can find a barrier half, a message beat and a Sync beat ahead of
-it. A message or Sync beat finds at most the beats of the two other DVM kinds,
-because a barrier half waits for the DVM beats that were owed when it arrived
-and requester rule 8 keeps a cluster from sending a message or Sync while its
-barrier is outstanding. One DVM job thus takes ``t_DVM = t_J + t_V + t_X +
-t_R`` from its arrival in sal_mbd to the R handshake of its beat.
+Complete beat can find a barrier half, a message beat, a Sync beat and the
+beats of two earlier DVM Completes ahead of it. A message or Sync beat finds at
+most the beat of the other of the two and three DVM Complete beats, because a
+barrier half waits for the DVM beats that were owed when it arrived and
+requester rule 8 keeps a cluster from sending a message or Sync while its
+barrier is outstanding. One DVM job thus takes
+``t_DVM = t_J + t_V + t_X + t_R`` from its arrival in sal_mbd to the R
+handshake of its beat.
 
 **DVM requests of one cluster.** The sal_mbd request register of a port holds
 one request, and a request leaves it only when sal_mbd takes it. A Sync is
-taken at once or refused (section 4.8). A DVM message is taken only after the
-R handshake of the previous message of its cluster, and a DVM Complete only
-after the R handshake of the previous DVM Complete. A DVM request therefore
-first waits for the DVM requests of its cluster that are outstanding at its
+taken at once or refused (section 4.8). A DVM Complete is taken at once
+while fewer than ``NUM_CLUSTERS`` R beats of DVM Completes of its cluster are
+owed, which is always the case, because a cluster owes at most one DVM
+Complete for the Sync of each other cluster. The R beats of the DVM Completes
+of a cluster leave in arrival order. A DVM message is taken only after the R
+handshake of the previous message of its cluster. A DVM request therefore
+first waits for the DVM messages of its cluster that are outstanding at its
 first VALID, which takes at most
 
-``D = j x t_DVM + c x (t_X + t_R)``
+``D = j x t_DVM``
 
-where ``j`` counts the DVM messages and ``c`` the DVM Completes among them.
-A cluster owes at most one DVM Complete for the Sync of each other cluster,
-so ``c <= NUM_CLUSTERS - 2`` ahead of a DVM Complete and
-``c <= NUM_CLUSTERS - 1`` ahead of a message or a Sync. The bounds are:
+where ``j`` is the number of those messages. The bounds are:
 
 - a DVM message, ``T_DM = 3 x t_B + D + t_DVM``,
 - a Sync to its R beat, ``3 x t_B + D + t_DVM``,
@@ -2029,9 +2028,9 @@ in-flight limit with line snoops. Each snoop round of a line request can wait
 for up to ``DVM_SLOTS`` DVM snoops in the AC queue and for one answer to free
 an in-flight slot, which adds ``DVM_SLOTS + L_S`` to ``t_S`` and to ``t_C``.
 The R beats that sal_mbd owes a cluster, at most one each for a barrier
-half, a message, a Sync, a DVM Complete and an error response, add up to 5
-cycles to its ``t_O`` term. ``S`` then becomes
-``S_D = S + 3 x (DVM_SLOTS + L_S) + 5``, and every line request bound takes
+half, a message, a Sync and an error response and three for DVM Completes,
+add up to 7 cycles to its ``t_O`` term. ``S`` then becomes
+``S_D = S + 3 x (DVM_SLOTS + L_S) + 7``, and every line request bound takes
 ``S_D`` in place of ``S``. A line request that finds a barrier or DVM request
 of its own port ahead of it at the ingress waits ``t_B`` instead of ``t_A``
 for it, plus the ``D`` of that request. Table 28 gives the bound of a cluster
