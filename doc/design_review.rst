@@ -748,9 +748,10 @@ for each.
        sal_mbd beats of the port (Sync and DVM Complete), up to two cycles
        more.
      - Low
-     - ``t_R = 4 x O + t_C + 3`` counts the other R beats that sal_mbd can
-       owe the port. A DVM Complete can find a barrier half, a message and a
-       Sync beat ahead of it (section 6.4).
+     - ``t_R = t_O + t_C + 5`` counts the other R beats that sal_mbd can
+       owe the port. A DVM Complete can find a barrier half, a message beat,
+       a Sync beat and two earlier DVM Complete beats ahead of it
+       (section 6.4).
      - None yet.
    * - DR45
      - Table 26 and section 6.4 say that a barrier or DVM request waits only
