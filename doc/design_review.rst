@@ -632,8 +632,9 @@ bound from the first VALID, were reviewed by a reviewer who had only the
 requirements and the specification. Every value of Tables 27 and 28 was
 recomputed from its formula and agrees. The faults below are waits that the
 derivation leaves out and rules that conflict. None of them was fixed in the
-RTL when this table was written, so each stands in the known issues of the
-README. Table 7 lists them.
+RTL when they were found, and each was entered in the known issues of the
+README. Table 7 lists them with the rule that the specification now states
+for each.
 
 .. list-table:: Table 7. Faults found in the review of the progress rules as built
    :header-rows: 1
@@ -661,20 +662,28 @@ README. Table 7 lists them.
        224 cycles where ``4 x O`` counts 32. ``S`` reaches about 451 and
        ``T(0)`` about 3,200 cycles.
      - High
-     - None yet. A response could start before its last beat is in only
-       while no other response of its port is ready, as for collation,
-       with ``t_C = max(t_S, L_M)``.
-     - None yet. The memory model of the hammer test returns each burst
-       without gaps.
+     - A response that does not yet have its whole line in the line buffer
+       and its snoops collated starts only while it is the only response
+       queued for its port's R channel. A ready response waits behind at
+       most one such start, and the responses ahead of it that are not
+       ready wait for their data at the same time. Section 6.2 counts the
+       hold as ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``.
+     - review4_ready_behind_started (make test). Not run on
+       the fixed design when this row was written.
    * - DR38
      - The line buffer banks serve 13 writers and 9 readers in turn, so an
        R beat can wait 8 cycles and a W beat 12. Section 6.2 leaves this
        wait out of the bound. Counted in full it takes ``S`` to about 515
        and ``T(0)`` to about 3,645 cycles.
      - High
-     - None yet. A bound on the bank wait (for example a read slot kept for
-       requester R streams) would make it a term of ``S``.
-     - None yet.
+     - Each side of each bank has an owner that moves one bank per cycle,
+       and idle slots go round-robin. A W or CD beat waits at most
+       ``b_W = NUM_WRITERS`` (13) cycles, a memory R beat 12 and a read
+       ``b_R = NUM_READERS - 1`` (8). Section 6.2 counts them in ``t_K``,
+       ``t_Q``, ``t_M``, ``t_C``, ``t_O`` and ``t_W``, and Table 28 gives
+       the bounds that follow.
+     - review4_line_buffer_storm (make test). Not run on
+       the fixed design when this row was written.
    * - DR39
      - C0 owes three DVM Completes, for Syncs of C1, C2 and C3. The second
        waits in the sal_mbd register of C0 until the R handshake of the
@@ -682,8 +691,12 @@ README. Table 7 lists them.
        about 360 cycles against ``T_DC``. A waiting DVM message of the
        cluster adds ``t_DVM`` more.
      - Medium
-     - None yet. ``T_DC`` and the Sync row of Table 28 must count the DVM
-       requests of the cluster ahead of a DVM Complete.
+     - sal_mbd queues the R beats of up to ``NUM_CLUSTERS`` DVM Completes
+       per cluster, so a DVM Complete is taken at once and only a DVM
+       message of the cluster holds the register, ``D = j x t_DVM``
+       (section 6.4). ``t_R`` counts the beats of two earlier DVM Completes
+       ahead of a DVM Complete, and Table 28 gives ``T_DC`` and the Sync
+       row with them.
      - None yet.
    * - DR40
      - The R beat of a Sync of C0 waits behind a started response while
@@ -693,9 +706,11 @@ README. Table 7 lists them.
        the later of the CR and the R handshake, so the second Sync gets
        SLVERR.
      - Medium
-     - None yet. Requester rule 9 and section 4.8 must end a Sync at the
-       same event.
-     - None yet.
+     - Requester rule 9 now ends a Sync at the later of the CR handshake of
+       its ``SNP_DVM_COMPLETE`` snoop and its R handshake, as section 4.8
+       does, so the cluster waits for both before it sends a second Sync.
+     - review4_sync_behind_started (make test). Not run on
+       the fixed design when this row was written.
    * - DR41
      - A DVM job does not hold back other DVM jobs. A Sync of C2 that waits
        for room at C0 can be passed by a Sync of C0, so C1 sees the Sync of
@@ -703,31 +718,40 @@ README. Table 7 lists them.
        completes the oldest Sync by age, the Sync of C2 can complete before
        C1 has handled the message.
      - Medium
-     - None yet. A DVM Complete must complete the Sync whose
-       ``SNP_DVM_SYNC`` reached that cluster first, in AC order.
-     - None yet.
+     - A DVM Complete completes the Sync whose ``SNP_DVM_SYNC`` reached that
+       cluster first, in its AC order (Table 25), and a cluster sends its DVM
+       Completes in that order (requester rule 9). The snoop engine takes one
+       DVM job at a time into the snoop queues of all its targets, so no DVM
+       job passes another at any target and the AC order is the order in
+       which sal_mbd forwards the jobs, which sal_mbd_dvm uses.
+     - review4_sync_passes_waiting (make test). Not run on
+       the fixed design when this row was written.
    * - DR42
      - A ReadClean of C0 hits UniqueDirty in C1 while all four slots of the
        memory port are held. C0 acknowledges and sends an Evict of the line,
        which then has its own port's request ahead of it, because rule R1
        keeps the line until the posted write is taken.
      - Low
-     - None yet. The remaining time of the own port's request, at most
-       ``t_Q``, must enter the predecessor count.
+     - The remaining time of the cluster's own previous request, at most
+       ``t_Q``, is a term of ``T_E(m)`` and ``T(m)`` (section 6.2).
      - None yet.
    * - DR43
      - ``t_M`` counts one cycle for each other line in the memory port, but
        a write ahead holds the W channel for four beats. Three writes ahead
        give 48 to 52 cycles against 47.
      - Low
-     - None yet. ``t_M`` must count four cycles for each write ahead.
+     - ``t_M`` counts every other line in the port queue as a write of
+       ``BEATS_PER_LINE`` beats (section 6.2).
      - None yet.
    * - DR44
      - ``t_R`` counts the line responses of the port but not the other
        sal_mbd beats of the port (Sync and DVM Complete), up to two cycles
        more.
      - Low
-     - None yet.
+     - ``t_R = t_O + t_C + 5`` counts the other R beats that sal_mbd can
+       owe the port. A DVM Complete can find a barrier half, a message beat,
+       a Sync beat and two earlier DVM Complete beats ahead of it
+       (section 6.4).
      - None yet.
    * - DR45
      - Table 26 and section 6.4 say that a barrier or DVM request waits only
@@ -735,15 +759,20 @@ README. Table 7 lists them.
        (``t_J``), the barrier and DVM register of the ingress (``t_B``) and
        the error register of sal_mbd are shared by every port.
      - Low
-     - None yet. The text must say that these waits are shared and bounded
-       by ``t_B`` and ``t_J``.
+     - Table 26 and section 6.4 name the three shared resources. The ingress
+       register is within ``t_B`` and the DVM job slots within ``t_J``. A
+       refused request waits for the error register at most
+       ``(NUM_PORTS - 1) x (t_X + t_R)``, and no request is refused under the
+       hammer conditions.
      - None yet.
    * - DR46
      - Section 6.4 says that no request waits at the ingress behind a held
        one, but a barrier of an I/O port waits behind its own port's held
        request (rule R7), and Table 28 gives no I/O barrier bound.
      - Low
-     - None yet. The I/O barrier bounds take ``m`` as in section 6.2.
+     - A barrier of an I/O port behind held requests of its port takes
+       ``T_MB(m) = W_B + T_E(m) + t_X`` and ``T_SB(m)``, with ``m`` as in
+       section 6.2. Table 28 gives ``m = 1`` and ``m = 6``.
      - None yet.
 
 The reviewer also worked through these cases and found them sound: the tracker

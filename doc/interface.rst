@@ -829,9 +829,13 @@ testbench models obey them and check them on their traffic.
    Chapter 1, section C1.6.2), except that a cluster may send DVM Complete
    while its barrier is outstanding. It has at most one barrier outstanding
    per channel.
-9. **DVM.** A cluster has at most one DVM Sync outstanding, counted until its
-   CR to the DVM Complete snoop. A cluster that receives ``SNP_DVM_SYNC``
-   sends DVM Complete on its AR once the operations the Sync covers are done.
+9. **DVM.** A cluster has at most one DVM Sync outstanding. A Sync is
+   outstanding until both the CR handshake of its ``SNP_DVM_COMPLETE`` snoop
+   and its own R handshake have taken place, so a cluster waits for both
+   before it sends another Sync (section 4.8). A cluster that receives
+   ``SNP_DVM_SYNC`` sends DVM Complete on its AR once the operations the Sync
+   covers are done, and sends its DVM Completes in the order in which the
+   ``SNP_DVM_SYNC`` snoops arrived.
    A DVM request uses an ID that no outstanding read of the port uses,
    because DVM responses are not ordered with line requests. The same holds
    for each half of a barrier on its own channel.
@@ -968,7 +972,10 @@ ReadUnique.
 
 **Response timing.** The first R beats are sent as soon as their data is in
 the block. The last R beat, a dataless R and a B are sent only after all
-snoop responses of the request have been collated.
+snoop responses of the request have been collated. The responses of a port
+start on its R channel in the order in which they were queued for it. A
+response that still waits for data or for snoop responses starts only while it
+is the only response queued for that channel (section 6.2).
 
 **Rule R1.** No request releases its line until the memory port has taken the
 AW and all W beats of each write the request owes, whatever R handshake or
@@ -1282,34 +1289,40 @@ responses like any other.
        ``SNP_DVM_COMPLETE`` is sent to the originator, which answers with a
        CR.
    * - DVM Complete
-     - Completes the oldest Sync waiting for this cluster. One dataless R beat
-       follows at once.
+     - Completes the Sync whose ``SNP_DVM_SYNC`` reached this cluster first,
+       in the AC order of the cluster, among the Syncs that still wait for
+       it. One dataless R beat follows.
 
 The target set of a DVM message or Sync is fixed when it is forwarded. A
-target that leaves the domain later still answers what it was sent. When no
-other cluster is in the domain, the R beat and, for a Sync, the DVM Complete
-snoop follow without waiting.
+target that leaves the domain later still answers what it was sent. A target
+completes the Syncs in its own AC order, so that each DVM Complete follows the
+DVM messages that the target received ahead of that Sync. The snoop engine
+takes one DVM job at a time, into the snoop queues of all its targets at once,
+so every cluster receives the DVM snoops in the order in which the jobs were
+taken.
+When no other cluster is in the domain, the R beat and, for a Sync, the DVM
+Complete snoop follow without waiting.
 
-A Sync stops counting against its originator at the CR handshake of its
-``SNP_DVM_COMPLETE`` snoop, whatever other DVM snoops are still outstanding,
-or at the R handshake of the Sync if that comes later. Call that cycle ``E``.
-A new Sync from that cluster whose AR handshake is at ``E`` or later is
-accepted. sal_mbd decides on the new Sync when it arrives there, between 3
-and ``t_B`` cycles after its handshake (section 6.4), so a Sync handshaken
-shortly before ``E`` may be accepted or refused, and the outcome is free. The
-window is the ``t_B - 1`` cycles before ``E`` when ``E`` is the CR handshake
-and the ``t_B - 2`` cycles before ``E`` when it is the R handshake, which is
-17 and 16 cycles at full size. A Sync to be refused also waits in sal_mbd
-until the one error register of sal_mbd is free, and the window grows by
-that wait, which arises only while second barriers or Syncs of other ports
-are refused at the same time. A Sync that reaches the sal_mbd register of
-its port behind an earlier DVM message of its own cluster, which waits there
-for its record, is decided only when that message is taken, up to ``t_DVM``
-later, and the window grows by that wait too. With no other request at the
-ingress and no
-other refusal the window shrinks to the 2 cycles before the CR handshake and
-the 1 cycle before the R handshake. A Sync handshaken before the window gets
-SLVERR as a second outstanding Sync (Table 29).
+A Sync stops counting against its originator at the later of the CR handshake
+of its ``SNP_DVM_COMPLETE`` snoop and the R handshake of the Sync, whatever
+other DVM snoops are still outstanding (requester rule 9). Call that cycle
+``E``. A new Sync from that cluster whose AR handshake is at ``E`` or later is
+accepted. sal_mbd decides on the new Sync when it arrives there, between 3 and
+``t_B`` cycles after its handshake (section 6.4), so a Sync handshaken shortly
+before ``E`` may be accepted or refused, and the outcome is free. The window
+is the ``t_B - 2`` cycles before ``E``, which is 16 cycles at full size. The
+snoop engine reports the CR of a ``SNP_DVM_COMPLETE`` snoop to sal_mbd from a
+register, and an R handshake also reaches sal_mbd a cycle late, so the window
+is the same whichever event is ``E``. A Sync to be refused also waits in
+sal_mbd until the one error register of sal_mbd is free, and the window grows
+by that wait, which arises only while second barriers or Syncs of other ports
+are refused at the same time. A Sync that reaches the sal_mbd register of its
+port behind earlier DVM messages of its own cluster, which wait there for
+their records, is decided only when they have been taken, up to ``D`` later
+(section 6.4), and the window grows by that wait too. With no
+other request at the ingress and no other refusal the window shrinks to the 1
+cycle before ``E``. A Sync handshaken before the window gets SLVERR as a
+second outstanding Sync (Table 29).
 
 4.9 Filter victims
 ------------------
@@ -1436,8 +1449,20 @@ resource.
      - Those outstanding when it reaches sal_mbd may hold it. Those owed
        later never do.
    * - Barrier or DVM request and barrier or DVM requests of other ports
-     - Free. A request of one port waits only for earlier barrier and DVM
-       requests of its own port.
+     - Free. A request of one port is answered after earlier barrier and DVM
+       requests of its own port only. It shares the barrier and DVM register
+       of the ingress, the DVM job slots of the snoop engine and the error
+       register of sal_mbd with the other ports, and section 6.4 bounds those
+       waits.
+   * - DVM requests of one cluster
+     - Taken by sal_mbd in handshake order. A DVM message waits for the R
+       handshake of the previous message of the cluster, and later DVM
+       requests of the cluster wait behind it. DVM Completes are answered in
+       arrival order (section 6.4).
+   * - Syncs of two clusters with a common target
+     - Every target receives their ``SNP_DVM_SYNC`` snoops in the same
+       order, and its first DVM Complete completes the Sync whose snoop it
+       received first.
    * - DVM Complete and a barrier of its own cluster
      - The DVM Complete is taken and answered while the barrier waits
        (requester rule 8).
@@ -1541,6 +1566,13 @@ a cluster request has none. Either way a request has at most
 predecessors, which is 6 at full size. A filter victim placed ahead of the
 request adds one more.
 
+A cluster request can also find the previous request of its own cluster to
+the line still in the queue. That request has responded and has been
+acknowledged, but rule R1 keeps the line until the memory port has taken a
+posted write that the request owes, which takes at most ``t_Q`` more. An
+I/O port meets no such wait, because rule R6 counts its request until the
+line is released.
+
 **Times.** ``S`` is the longest time from a request becoming head of its line
 to the later of its line release and its response handshake. ``t_A`` is the
 longest time from a request entering its address register to its admission,
@@ -1560,19 +1592,29 @@ in its port's address or hold register. A cluster request has ``m = 0``.
 2. A request that is not held waits at the ingress only for older requests
    and, when trackers run short, for a tracker (section 5.2). With free
    trackers it is admitted within ``t_A`` of entering the address register.
-3. Once admitted, ``r`` has at most ``N`` predecessors. Each holds the line
-   at most ``S`` after it becomes head, and the next becomes head when it
-   releases the line. ``r`` therefore becomes head within ``N x S`` of its
-   admission and responds within ``S`` of that.
+3. Once admitted, ``r`` has at most ``N`` predecessors and, for a cluster
+   request, the remaining ``t_Q`` of its own previous request. Each
+   predecessor holds the line at most ``S`` after it becomes head, and the
+   next becomes head when it releases the line. ``r`` therefore becomes head
+   within ``t_Q + N x S`` of its admission and responds within ``S`` of
+   that.
 4. A request that ``r`` waits for through rule R6 was admitted before the
    held request entered the address register, so by step 3 it releases the
    line within ``(N + 1) x S``. The held request is refused within ``t_A``
    and is admitted within ``t_A`` of that release. Each of the ``m`` requests
    thus adds ``t_A + (N + 1) x S``.
 
-The bound of a line request is therefore
+Counted from the cycle in which ``r`` enters its address register, a line
+request therefore responds within
 
-``T(m) = W + t_A + m x (t_A + (N + 1) x S) + (N + 1) x S``
+``T_E(m) = t_A + t_Q + m x (t_A + (N + 1) x S) + (N + 1) x S``
+
+and its bound from the first VALID is
+
+``T(m) = W + T_E(m)``
+
+The term ``t_Q`` is counted for every request, although only a cluster
+request can meet it.
 
 A cluster request and an I/O request that is not held and finds no held
 request of its port ahead have ``m = 0``. For the ``k``-th of a run of
@@ -1580,12 +1622,40 @@ requests of one I/O port to one line, each sent before the one ahead has
 released the line, ``m = k - 1``. The cost of such a run falls on the port
 that sends it, and ``T(0)`` holds for every other request.
 
+**Line buffer banks.** The line buffer has one bank for each beat of a line,
+and each bank takes one write and gives one read per cycle. Its writers are
+the W data of each port, the CD data of each cluster and the R data of each
+memory port, ``NUM_WRITERS = NUM_PORTS + NUM_CLUSTERS + 2``. Its readers are
+the R stream of each port and the W data of each memory port,
+``NUM_READERS = NUM_PORTS + 2``. Each side of a bank has one owner a cycle.
+Ownership passes to the next client every cycle, and a client that owns bank
+``b`` in one cycle owns bank ``b + 1`` in the next. A slot that its owner
+leaves idle goes round-robin to the other clients. A beat therefore waits at
+its bank at most:
+
+- ``b_W = NUM_WRITERS`` cycles for a W or CD beat, counted from its first
+  VALID, of which one cycle registers its request,
+- ``NUM_WRITERS - 1`` cycles for a memory R beat, counted from its entry into
+  the fill register that the line buffer keeps for its memory port, and
+- ``b_R = NUM_READERS - 1`` cycles for a read by an R stream or by a memory
+  write.
+
+The bound counts ``b_W`` for a memory R beat too. A burst whose beats are
+asked for one per cycle in increasing beat order waits at most once, for its
+first beat, and keeps its slots after that. The bound uses this for the R
+stream of a ready response, which runs one beat per cycle while R is ready,
+for the data of a memory write, which is read one beat per cycle, and for
+the W data of a write, which the hammer conditions offer one beat per cycle.
+It counts a wait for every CD and memory R beat, because memory can
+interleave the beats of two reads, a cluster can leave gaps between CD beats
+and a CD burst wraps.
+
 **Terms of S.** With ``K`` lines in use, ``K_M`` lines with memory traffic
 (non-snooping ones included), ``L_S`` the snoop answer latency, ``L_M`` the
 memory latency, ``O`` the outstanding requests of one port and ``L_A`` the
 acknowledge delay,
 
-``S = t_L + max(2 x t_S, L_M) + t_Q + t_M + t_C + 4 x O + L_A``
+``S = t_L + max(2 x t_S, L_M) + t_K + t_Q + t_M + t_C + t_O + L_A``
 
 Table 27 gives the value of each term under the hammer conditions. The terms
 are:
@@ -1597,43 +1667,53 @@ are:
   hold at most the jobs of the ``K - 1`` other heads. The term
   ``max(2 x t_S, L_M)`` covers two rounds under the one-holder rule, or the
   wait for the B of an earlier write of the line, which overlaps the snoops.
-- ``t_Q = L_M + BEATS_PER_LINE``, the wait for a free slot of the memory port
-  when all four slots hold requests that wait for the B of an earlier write.
-  That write is already issued, so its last W beat leaves within
-  ``BEATS_PER_LINE`` cycles and its B comes ``L_M`` after that.
-- ``t_M = (K_M - 1) + 6 + L_M``, one memory access behind the accesses of the
-  other lines in the port queue.
-- ``t_C = t_S``, the collation hold. A response whose snoops are not all
-  collated starts on its port's R channel only while no other response of
-  that port is ready, so a ready response waits behind at most one such
-  response, until its last snoop is answered.
-- ``4 x O``, the R beats of the other responses of the port. A B takes one
+- ``t_K = BEATS_PER_LINE x b_W``, the line data of the request (CD beats or
+  memory R beats) written into the line buffer, each beat waiting at its
+  bank.
+- ``t_Q = L_M + BEATS_PER_LINE + b_R + 1``, the wait for a free slot of the
+  memory port when all four slots hold requests that wait for the B of an
+  earlier write. That write is already issued, so its last W beat leaves
+  within ``BEATS_PER_LINE + b_R + 1`` cycles, the last one in the W register
+  of the memory port, and its B comes ``L_M`` after that.
+- ``t_M = (BEATS_PER_LINE + b_R) x (K_M - 1) + 7 + b_R + L_M``, one memory
+  access behind the accesses of the other lines in the port queue. A read
+  ahead holds AR for one cycle, but a write ahead holds W for its four beats
+  and the bank wait of its first beat, so each other line is counted as a
+  write. The constant 7 includes the cycle of the W register.
+- ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``, the hold. A response
+  is *ready* once its whole line is in the line buffer and its snoops are
+  collated. The responses of a port start on its R channel in the order in
+  which they were queued. A response that is not ready starts only while it
+  is the only response queued for the channel, so a ready response waits
+  behind at most one such early start. The responses queued ahead of it that
+  are not ready wait for their data at the same time. Each of them has its
+  last snoop answered within ``t_S`` or its last memory beat within ``L_M``
+  and its data written within ``t_K`` of that, and the beats of the early
+  start are each read with their own bank wait.
+- ``t_O = O x (BEATS_PER_LINE + b_R)``, the R beats of the ready responses of
+  the port, each response waiting once for its first bank. A B takes one
   cycle of the B channel, which this term also covers.
 - ``L_A``, the acknowledge of a cluster request, which holds the line
   (section 5.5).
 
 A write needs its W beats before its memory write. They are written into its
-line from its admission, one beat per cycle behind the beats of at most three
-earlier writes of its port, which takes at most ``t_D = 4 x 4 = 16`` cycles
-and overlaps ``t_L`` and the snoops. The time of a write up to its B,
-``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, is therefore within ``S``.
+line from its admission, behind the beats of at most three earlier writes of
+its port, and the W data of each write waits once at its first bank. That
+takes at most ``t_D = 4 x (BEATS_PER_LINE + b_W)`` cycles. The time of a
+write up to its B, ``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, is
+therefore within ``S`` under the hammer conditions (Table 27).
 
 **Terms of t_A and W.** A request that enters its address register is
 admitted three cycles later, plus one cycle for each older request of another
 port that takes the admission register first. Each other port holds one
 request at the ingress (rule R7), and an I/O request may also be refused once
 by rule R6 before it, so ``t_A = 3 + (NUM_PORTS - 1) + NUM_IO_PORTS``. The
-same path takes barrier and DVM requests to sal_mbd. ``t_W = 4`` cycles is the
-wait for room for a W job, which is the time to write the last four beats of
-the oldest write of the port. A request that waits for a tracker, a victim
-placed ahead of it and a same-ID predecessor that has not responded add their
-waits to ``t_A`` and ``S``. None of them arises under the conditions of
-section 6.3.
-
-The line buffer banks are counted as taking each W beat and giving each R
-beat in the cycle in which it is asked for. A bank serves one write and one
-read per cycle, in turn among up to 13 writers and 9 readers, so a beat can
-wait longer than that. That wait is not a term of the bound.
+same path takes barrier and DVM requests to sal_mbd.
+``t_W = BEATS_PER_LINE + b_W`` is the wait for room for a W job, which is the
+time to write the last four beats of the oldest write of the port. A
+request that waits for a tracker, a victim placed ahead of it and a same-ID
+predecessor that has not responded add their waits to ``t_A`` and ``S``.
+None of them arises under the conditions of section 6.3.
 
 6.3 Hammer test
 ---------------
@@ -1673,11 +1753,17 @@ Table 27 gives the terms of the bounds under these conditions.
    * - ``t_A``
      - 12
      - 3 + 6 other ports + 3 I/O refusals
+   * - ``b_W``
+     - 13
+     - ``NUM_WRITERS = 13``
+   * - ``b_R``
+     - 8
+     - ``NUM_READERS = 9``
    * - ``t_W``
-     - 4
-     - One write of four beats
+     - 17
+     - One write of four beats, ``BEATS_PER_LINE + b_W``
    * - ``W``
-     - 28
+     - 41
      - ``2 x t_A + t_W``
    * - ``t_L``
      - 17
@@ -1688,36 +1774,49 @@ Table 27 gives the terms of the bounds under these conditions.
    * - ``max(2 x t_S, L_M)``
      - 82
      - Two snoop rounds
+   * - ``t_K``
+     - 52
+     - ``BEATS_PER_LINE x b_W``
    * - ``t_Q``
-     - 36
-     - ``L_M = 32``, four W beats
+     - 45
+     - ``L_M = 32``, four W beats, ``b_R`` and the W register
    * - ``t_M``
-     - 47
+     - 155
      - ``K_M = 10``, ``L_M = 32``
    * - ``t_C``
-     - 41
-     - ``t_S``
-   * - ``4 x O``
-     - 32
+     - 125
+     - ``max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``
+   * - ``t_O``
+     - 96
      - ``O = 8``
    * - ``L_A``
      - 4
      -
    * - ``S``
-     - 259
-     - Sum of the seven terms above
+     - 576
+     - Sum of the eight terms above
+   * - ``t_D``
+     - 68
+     - W beats of four writes, ``4 x (BEATS_PER_LINE + b_W)``
+   * - Write to its B
+     - 280
+     - ``max(t_L + t_S, t_D) + t_Q + t_M + O + L_A``, within ``S``
    * - ``t_B``
      - 18
      - ``t_A`` + 6 other ports, each a second cycle
+   * - ``W_B``
+     - 53
+     - ``2 x t_B + t_W``
    * - ``S_D``
-     - 372
-     - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 5``
+     - 691
+     - ``S`` with DVM traffic, ``S + 3 x (DVM_SLOTS + L_S) + 7``
    * - ``t_X``
      - 8
      - sal_mbd answer once its last condition is met
    * - ``t_R``
-     - 109
-     - ``4 x O + t_C`` with DVM traffic, ``t_C = t_S + DVM_SLOTS + L_S``
+     - 262
+     - ``t_O + t_C + 5`` with DVM traffic, ``t_C`` increased by
+       ``DVM_SLOTS + L_S``
    * - ``t_V``
      - 72
      - One DVM snoop round, ``2 x L_S + 8``
@@ -1725,12 +1824,13 @@ Table 27 gives the terms of the bounds under these conditions.
      - 144
      - DVM jobs ahead in sal_mbd, ``2 x t_V``
    * - ``t_DVM``
-     - 333
+     - 486
      - ``t_J + t_V + t_X + t_R``
 
 Table 28 gives each bound under these conditions beside the 2,000-cycle
 requirement, which the hammer tests measure from the first VALID. The
-barrier and DVM rows are derived in section 6.4.
+barrier and DVM rows are derived in section 6.4. Each row is the formula
+evaluated with the values of Table 27.
 
 .. list-table:: Table 28. Bounds under the hammer conditions
    :header-rows: 1
@@ -1742,146 +1842,202 @@ barrier and DVM rows are derived in section 6.4.
      - Requirement (cycles)
    * - Cluster request
      - ``T(0)``
-     - 1,853
+     - 4,130
      - 2,000
    * - I/O request, not held
      - ``T(0)``
-     - 1,853
+     - 4,130
      - 2,000
    * - I/O request held behind one request of its port on the line, or
        behind a held request of its port (the second of a run)
      - ``T(1)``
-     - 3,678
+     - 8,174
      - 2,000
    * - Third of a run of one I/O port on one line
      - ``T(2)``
-     - 5,503
+     - 12,218
      - 2,000
    * - Eighth of a run of one I/O port on one line, the most that the
        hammer conditions allow
      - ``T(7)``
-     - 14,628
+     - 32,438
      - 2,000
    * - Cluster request with DVM traffic
      - ``T(0)`` with ``S_D``
-     - 2,644
+     - 4,935
      - 2,000
    * - Memory barrier of a cluster
-     - ``W_B + t_A + (N + 1) x S + t_X``
-     - 1,873, and 2,664 with DVM traffic
+     - ``T_MB(0)``
+     - 4,150, and 4,955 with DVM traffic
      - 2,000
    * - Synchronization barrier of a cluster
-     - Memory barrier ``+ t_Q + t_M``
-     - 1,956, and 2,747 with DVM traffic
+     - ``T_SB(0)``
+     - 4,350, and 5,155 with DVM traffic
      - 2,000
-   * - DVM message, none of its cluster ahead
+   * - Memory barrier of an I/O port behind a held request of its port
+     - ``T_MB(1)``
+     - 8,194
+     - 2,000
+   * - Memory barrier of an I/O port behind the seventh of a run on one
+       line, the most that the hammer conditions allow
+     - ``T_MB(6)``
+     - 28,414
+     - 2,000
+   * - Synchronization barrier of an I/O port behind a held request of its
+       port, and behind the seventh of a run
+     - ``T_SB(1)``, ``T_SB(6)``
+     - 8,394 and 28,614
+     - 2,000
+   * - DVM message, no DVM request of its cluster ahead
+     - ``T_DM`` with ``D = 0``
+     - 540
+     - 2,000
+   * - DVM Sync to its R beat, no DVM request of its cluster ahead
      - ``3 x t_B + t_DVM``
-     - 387
+     - 540
      - 2,000
-   * - DVM Sync, to its R beat
-     - ``3 x t_B + t_DVM``
-     - 387
+   * - DVM Sync to the CR of its ``SNP_DVM_COMPLETE``, no DVM message of
+       its cluster or of the last target ahead
+     - ``T_SC`` with ``D = D_T = 0``
+     - 572
      - 2,000
-   * - DVM Sync, to the CR of its ``SNP_DVM_COMPLETE``
-     - ``2 x (3 x t_B + t_J + t_V) + L_D + t_X + t_R``
-     - 689
+   * - DVM Complete behind two DVM Completes of its cluster
+     - ``T_DC`` with ``D = 0``
+     - 324
      - 2,000
-   * - DVM Complete
-     - ``3 x t_B + 2 x (t_X + t_R)``
-     - 288
-     - 2,000
+
+Each DVM message of the cluster ahead adds ``t_DVM`` (486 cycles) to the
+DVM rows.
 
 The hammer test measures the maximum over all requests from the first VALID
 and checks it against 2,000 cycles. It also reports the maximum from the
 handshake.
 
+**Known limit.** Every line request and barrier row of Table 28 is above the
+2,000-cycle requirement. The bound is 4,130 cycles for a cluster request and
+for an I/O request that is not held, 4,935 cycles for a cluster request under
+DVM traffic, and 32,438 cycles for the eighth of a run of requests of one I/O
+port to one line. These figures are a known limit of the bound of this
+specification, which takes the worst case of every term for every
+predecessor at once. They are not measured figures, and the requirement is
+checked on the maximum that the hammer tests measure (Table 32). The DVM rows
+are within 2,000 cycles.
+
 6.4 Barrier and DVM bounds
 --------------------------
 
 Barriers and DVM requests leave the address register through the barrier and
-DVM register of the ingress, which takes a request at most every other
-cycle, into a request register that sal_mbd keeps for each port. A barrier or
-DVM request therefore reaches sal_mbd within
-``t_B = t_A + (NUM_PORTS - 1)`` of entering its address register, and enters
-the address register within ``W_B = 2 x t_B + t_W`` of its first VALID. Rule
-R6 never holds a cluster request, and no request waits at the ingress behind
-a held one, so nothing else stops a barrier or DVM request at the ingress.
-sal_mbd keeps the barrier, DVM message, Sync and DVM Complete of each port
-apart. A request of one port waits only for earlier barrier or DVM requests
-of its own port, never for those of another port.
+DVM register of the ingress into a request register that sal_mbd keeps for
+each port. The barrier and DVM register is shared by all ports and takes a
+request at most every other cycle, so a request waits there behind at most
+one request of every other port and reaches sal_mbd within
+``t_B = t_A + (NUM_PORTS - 1)`` of entering its address register. When no
+request of its port at the ingress is held, it enters the address register
+within ``W_B = 2 x t_B + t_W`` of its first VALID. Rule R6 never holds a
+cluster request. A barrier of an I/O port can wait behind a held request of
+its own port (rule R7), and the barrier bounds below take ``m`` for it as in
+section 6.2.
+
+sal_mbd keeps the barriers, DVM message, Sync and DVM Complete of each port
+apart, and a request is answered after earlier barrier and DVM requests of
+its own port only. Three resources are shared by all ports, and their waits
+are terms of the bounds below: the barrier and DVM register of the ingress
+(``t_B``), the DVM job slots of the snoop engine (``t_J``) and the error
+register of sal_mbd. The error register holds the response of a refused
+barrier or Sync. A refused request waits for it behind at most one refusal of
+every other port, each of which holds it until its response is taken within
+``t_X + t_R``, so the wait is at most ``(NUM_PORTS - 1) x (t_X + t_R)``. No
+request is refused under the conditions of section 6.3.
 
 **Barriers.** Each half of a memory barrier is answered within ``t_X`` once
-every request that its port handshook before it has sent its response. Those
-requests have entered their address register by then, so the barrier takes
-at most
+every request that its port handshook before it has sent its response. A
+line request responds within ``T_E(m)`` of entering its address register
+(section 6.2), and a barrier that waits behind a held request of its port
+reaches sal_mbd before that request responds. The barrier therefore takes at
+most
 
-``T_MB = W_B + max(T_E) + t_X``
+``T_MB(m) = W_B + T_E(m) + t_X``
 
-where ``T_E`` is the bound of an earlier request of the port counted from its
-address register, ``t_A + m x (t_A + (N + 1) x S) + (N + 1) x S`` for a line
-request and the remaining time of a DVM request. A synchronization barrier
-also waits for the memory B of each posted write owed by those earlier
-requests. Such a write is taken by the memory port before its request
-releases the line (rule R1) and has its B within ``t_Q + t_M`` of that, so
+where ``m`` is the largest ``m`` of the earlier requests of its port. A
+cluster barrier has ``m = 0``. Where an earlier DVM request of the port has
+a longer bound (below) than ``T_E(m)``, that bound takes the place of
+``T_E(m)``. This does not arise for the rows of Table 28. A
+synchronization barrier also waits for the memory B of each posted write
+owed by those earlier requests. Such a write is taken by the memory port
+before its request releases the line (rule R1) and has its B within
+``t_Q + t_M`` of that, so
 
-``T_SB = T_MB + t_Q + t_M``
+``T_SB(m) = T_MB(m) + t_Q + t_M``
 
 The posted writes of other ports and of filter victims that it may also wait
 for (Table 25) are outstanding when it reaches sal_mbd, so each is taken
 within ``S`` and has its B within ``t_Q + t_M`` of that, which ``T_SB`` also
 covers.
 
-**DVM messages and Syncs.** sal_mbd forwards a message or Sync as one DVM
-job. Each cluster has three sources of DVM jobs (its message, its Sync and
-the ``SNP_DVM_COMPLETE`` of its Sync), and a job waits in sal_mbd behind at
-most one job of every other source. The snoop engine holds ``DVM_SLOTS``
-(4) DVM jobs at a time, so a job is taken within
-``t_J = (ceil(3 x NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that has
-waited one cycle in the snoop engine withholds the queue room of its targets
-from new line jobs, so at most one more line job joins those queues ahead of
-it. Its wait for room is then at most one answer from each target, and its
-snoops are answered within ``t_V = 2 x L_S + 8``. The R beat is then offered
-within ``t_X`` and waits for the R channel of its port at most ``t_R``, the
-beats of the other responses of the port and one collation hold
-(``4 x O + t_C``). With ``t_DVM = t_J + t_V + t_X + t_R``, a message takes
+**DVM jobs.** sal_mbd forwards a message or Sync as one DVM job. Each cluster
+has three sources of DVM jobs (its message, its Sync and the
+``SNP_DVM_COMPLETE`` of its Sync), and a job waits in sal_mbd behind at most
+one job of every other source. The snoop engine holds ``DVM_SLOTS`` (4) DVM
+jobs at a time for all ports, so a job is taken within ``t_J = (ceil(3 x
+NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V``. A DVM job that has waited one cycle in
+the snoop engine withholds the queue room of its targets from new line jobs,
+so at most one more line job joins those queues ahead of it. Its wait for room
+is then at most one answer from each target, and its snoops are answered
+within ``t_V = 2 x L_S + 8``. The R beat is then offered within ``t_X`` and
+waits for the R channel of its port at most ``t_R = t_O + t_C + 5``. The terms
+are the beats of the other line responses of the port, one hold (section 6.2)
+and the other R beats that sal_mbd can owe the port at the same time. A DVM
+Complete beat can find a barrier half, a message beat, a Sync beat and the
+beats of two earlier DVM Completes ahead of it. A message or Sync beat finds at
+most the beat of the other of the two and three DVM Complete beats, because a
+barrier half waits for the DVM beats that were owed when it arrived and
+requester rule 8 keeps a cluster from sending a message or Sync while its
+barrier is outstanding. One DVM job thus takes
+``t_DVM = t_J + t_V + t_X + t_R`` from its arrival in sal_mbd to the R
+handshake of its beat.
 
-``T_DM = 3 x t_B + (j + 1) x t_DVM``
+**DVM requests of one cluster.** The sal_mbd request register of a port holds
+one request, and a request leaves it only when sal_mbd takes it. A Sync is
+taken at once or refused (section 4.8). A DVM Complete is taken at once
+while fewer than ``NUM_CLUSTERS`` R beats of DVM Completes of its cluster are
+owed, which is always the case, because a cluster owes at most one DVM
+Complete for the Sync of each other cluster. The R beats of the DVM Completes
+of a cluster leave in arrival order. A DVM message is taken only after the R
+handshake of the previous message of its cluster. A DVM request therefore
+first waits for the DVM messages of its cluster that are outstanding at its
+first VALID, which takes at most
 
-where ``j`` is the number of DVM messages of its cluster still outstanding at
-its first VALID. The record of a message is reused only after the R
-handshake of its beat, and a message that finds the record busy waits in the
-request register that sal_mbd keeps for its port, where it holds back no
-other port. A Sync is refused, not held, while its cluster has
-another outstanding (section 4.8), so its R beat comes within
-``3 x t_B + t_DVM``. Its snoops are answered within ``3 x t_B + t_J + t_V``
-of its first VALID, and each target sends DVM Complete within ``L_D`` of
-that. The ``SNP_DVM_COMPLETE`` is sent once the last DVM Complete has been
-taken, as one more DVM job, so its CR comes within
-``3 x t_B + t_X + t_R + t_J + t_V`` of the first VALID of that DVM Complete.
+``D = j x t_DVM``
 
-**DVM Complete.** sal_mbd takes a DVM Complete once the R beat of the
-previous DVM Complete of its cluster has been handshaken, within
-``t_X + t_R``, and answers it with one R beat in the same time, so it takes
-``T_DC = 3 x t_B + 2 x (t_X + t_R)``. A DVM Complete that finds a message of
-its own cluster waiting for its record in the sal_mbd request register of the
-port waits for that message to be taken too, which adds at most ``t_DVM``. A
-cluster may send DVM Complete while its own barrier is outstanding
-(requester rule 8), so a Sync of another cluster never waits for that
-barrier.
+where ``j`` is the number of those messages. The bounds are:
+
+- a DVM message, ``T_DM = 3 x t_B + D + t_DVM``,
+- a Sync to its R beat, ``3 x t_B + D + t_DVM``,
+- a DVM Complete, ``T_DC = 3 x t_B + D + t_X + t_R``,
+- a Sync to the CR of its ``SNP_DVM_COMPLETE`` snoop,
+  ``T_SC = 2 x (3 x t_B + t_J + t_V) + L_D + D + D_T``.
+
+For ``T_SC``, the snoops of the Sync are answered within
+``3 x t_B + D + t_J + t_V`` of its first VALID, and each target sends DVM
+Complete within ``L_D`` of its answer. The DVM Complete of the last target
+is taken within ``3 x t_B + D_T`` of its first VALID, where ``D_T`` is ``D``
+of that DVM Complete, and the ``SNP_DVM_COMPLETE`` job then has its CR within
+``t_J + t_V``. A cluster may send DVM Complete while its own barrier is
+outstanding (requester rule 8), so a Sync of another cluster never waits for
+that barrier.
 
 **Line requests with DVM traffic.** DVM snoops share the snoop queues and the
 in-flight limit with line snoops. Each snoop round of a line request can wait
 for up to ``DVM_SLOTS`` DVM snoops in the AC queue and for one answer to free
 an in-flight slot, which adds ``DVM_SLOTS + L_S`` to ``t_S`` and to ``t_C``.
 The R beats that sal_mbd owes a cluster, at most one each for a barrier
-half, a message, a Sync, a DVM Complete and an error response, add up to 5
-cycles to its ``4 x O`` term. ``S`` then becomes
-``S_D = S + 3 x (DVM_SLOTS + L_S) + 5``, and every line request bound takes
-``S_D`` in place of ``S``. A line request that finds a barrier or DVM request of its
-own port ahead of it at the ingress waits ``t_B`` instead of ``t_A`` for it,
-plus up to ``t_DVM`` for each earlier DVM message of the port whose record
-that request waits for. Table 28 gives the bound of a cluster request with
-no DVM request of its own ahead.
+half, a message, a Sync and an error response and three for DVM Completes,
+add up to 7 cycles to its ``t_O`` term. ``S`` then becomes
+``S_D = S + 3 x (DVM_SLOTS + L_S) + 7``, and every line request bound takes
+``S_D`` in place of ``S``. A line request that finds a barrier or DVM request
+of its own port ahead of it at the ingress waits ``t_B`` instead of ``t_A``
+for it, plus the ``D`` of that request. Table 28 gives the bound of a cluster
+request with no DVM request of its own ahead.
 
 7 Race rules
 ============
@@ -2050,9 +2206,11 @@ mid-traffic behaves the same way.
 10.1 Register map
 -----------------
 
-The APB slave has no wait states. An access to an offset not in Table 30, or a
-write to a read-only register, gets PSLVERR with PRDATA 0, and the write has no
-effect. Reserved bits read 0 and ignore writes. Table 30 gives the map.
+The APB slave has no wait states. PRDATA and PSLVERR are registered at the
+edge that ends the setup phase, so a read returns the register value of the
+setup cycle. An access to an offset not in Table 30, or a write to a read-only
+register, gets PSLVERR with PRDATA 0, and the write has no effect. Reserved
+bits read 0 and ignore writes. Table 30 gives the map.
 
 .. list-table:: Table 30. Register map
    :header-rows: 1
@@ -2065,7 +2223,7 @@ effect. Reserved bits read 0 and ignore writes. Table 30 gives the map.
    * - 0x000
      - ID
      - RO
-     - Block identifier
+     - Block code and release
    * - 0x004
      - CONFIG
      - RO
@@ -2122,10 +2280,20 @@ Table 31 gives the register fields.
      - Reset
      - Meaning
    * - ID
-     - 31:0
-     - id
-     - 0x5341_0100
-     - Fixed value
+     - 7:0
+     - minor
+     - 0
+     - Minor release number
+   * - ID
+     - 15:8
+     - major
+     - 1
+     - Major release number
+   * - ID
+     - 31:16
+     - block
+     - 0x5341
+     - Block code (ASCII "SA")
    * - CONFIG
      - 3:0
      - clusters
@@ -2217,11 +2385,12 @@ Table 31 gives the register fields.
      - 0
      - An error was logged. Write 1 to clear.
 
-``CONFIG`` reads 0x100B_4034 at full size and 0x1008_1034 at layout size. An
-error in the same cycle as a clear of the log is logged as the first error
-after the clear. ``o_interrupt`` is the AND of IRQ_STATUS bit 0 and
-IRQ_ENABLE bit 0, registered, so it follows them one cycle later. A write to
-MODE or CLUSTER_EN takes effect in the cycle after its access phase.
+``ID`` reads 0x5341_0100 in release 1.0. ``CONFIG`` reads 0x100B_4034 at full
+size and 0x1008_1034 at layout size. An error in the same cycle as a clear of
+the log is logged as the first error after the clear. ``o_interrupt`` is the
+AND of IRQ_STATUS bit 0 and IRQ_ENABLE bit 0, registered, so it follows them
+one cycle later. A write to MODE or CLUSTER_EN takes effect in the cycle after
+its access phase.
 
 10.3 Modes and drain
 --------------------
