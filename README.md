@@ -75,9 +75,14 @@ The mutant table holds deliberate test bugs, one line each, drawn by
 30 mutants by logic lines, and half of the rows sit on control lines. Every
 unit has been drawn, and the rounding of the shares gives 31 rows (16 control,
 15 data). The memory port's share counts the lines of `sal_mem_queue` with
-those of `sal_mem_port`. A later draw only adds rows. Each row builds its own
-testbench without C++ optimization, through ccache with the cache in the
-build folder. A row that survives and is neither proved nor waived is marked
+those of `sal_mem_port`. A later draw only adds rows. The rows that name a
+test share one testbench, built from a copy of `rtl/` in which the statement,
+`if` condition or continuous assignment of each row holds both its original
+and its mutated text, and `+SAL_MUTANT=<number>` selects the row at run time.
+The copy exists only in the build folder. Every test of these rows must also
+pass on that build with no row selected, or the run fails, so that a fault
+of the copy cannot pass for a kill. A row whose construct cannot be placed in
+the copy builds its own testbench. A row that survives and is neither proved nor waived is marked
 in its reason column as a known issue. It still runs in every `make mutants`,
 is listed below and does not fail the run.
 
