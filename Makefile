@@ -96,8 +96,11 @@ elab:
 # Simulation
 # ============================================================================
 
+# The C++ is compiled at -O1, which takes two thirds of the CPU time of
+# Verilator's default -Os for the coverage build and runs the tests as fast
 VERILATOR_TB := verilator --binary --quiet-build --quiet-stats --timing --assert -j $(JOBS) \
-                --x-initial unique --x-assign unique --top-module sal_tb -o Vsal_tb $(WAIVERS)
+                --x-initial unique --x-assign unique --top-module sal_tb -o Vsal_tb $(WAIVERS) \
+                -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # Testlist lines are "name seed [known-issue] [PARAMETER=value ...]" with #
 # comments. The parameters of a line are passed to sal_tb, and the tests that
@@ -249,7 +252,8 @@ formal:
 # Mutants
 # ============================================================================
 
-# Each row of dv/mutants/table.tsv is built and run on its own, JOBS rows at once
+# The rows of dv/mutants/table.tsv that name a test share one testbench build,
+# and their tests and the proofs run JOBS at once
 mutants:
 	@$(call require,verilator)
 	dv/mutants/run.sh $(BUILD) $(JOBS)
