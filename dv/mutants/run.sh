@@ -240,6 +240,8 @@ ln -s "$root/formal" "$build/schema/formal"
 placed=" "
 if [ ${#schema_rows[@]} -gt 0 ]; then
   placed=" $(python3 dv/mutants/schema.py "$build/schema" "${schema_rows[@]}" | tr '\n' ' ')"
+fi
+if [ "$placed" != " " ]; then
   build_schema &
 fi
 is_placed() { [[ $placed == *" $((10#${1#M})) "* ]]; }
