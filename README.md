@@ -82,9 +82,9 @@ and its mutated text, and `+SAL_MUTANT=<number>` selects the row at run time.
 The copy exists only in the build folder. Every test of these rows must also
 pass on that build with no row selected, or the run fails, so that a fault
 of the copy cannot pass for a kill. A row whose construct cannot be placed in
-the copy builds its own testbench. A row that survives and is neither proved nor waived is marked
-in its reason column as a known issue. It still runs in every `make mutants`,
-is listed below and does not fail the run.
+the copy builds its own testbench. A row that survives and is neither proved
+nor waived is marked in its reason column as a known issue. It still runs in
+every `make mutants`, is listed below and does not fail the run.
 
 No test can kill M02, M12 or M30. M02 and M30 change a reset value that is
 written before it is read, and M12 differs only for a port number that
