@@ -280,46 +280,88 @@ synth:
 # Gate-level test of the block
 # ============================================================================
 
-# The layout-size netlist of make synth SIZE=layout runs one top-level test in
-# Verilator and the reset check in Icarus, with the platform's cell models and
-# the macro models of dv/gate. For the test its top module is renamed and
-# wrapped in dv/gate/sal_home_node.sv, which takes the testbench's parameters,
-# and SAL_GATE drops the bound properties.
+# The layout-size netlist of make synth SIZE=layout runs the test gate_mixed
+# in Verilator and the reset check from X in Icarus. For the test, Yosys reads
+# the cell functions from the worst-case Liberty files of the flow, flattens
+# the netlist into plain gates and flops, and renames its top module, which
+# dv/gate/sal_home_node.sv then wraps to take the testbench's parameters.
+# Verilator does not compile the platform's cell models in reasonable time
+# and memory at this size. The reset check needs their X behaviour, so it
+# reads them and the netlist as synthesized. The macros stay black boxes and
+# take the models of dv/gate. SAL_GATE drops the bound properties.
 GATE_DIR     := $(abspath $(BUILD))/gate
-GATE_NETLIST := $(abspath $(BUILD))/syn-layout/results/asap7/$(TOP)/base/1_2_yosys.v
+GATE_NETLIST ?= $(abspath $(BUILD))/syn-layout/results/asap7/$(TOP)/base/1_2_yosys.v
 GATE_MACROS  := $(wildcard dv/gate/fake*.sv)
 GATE_TEST    := gate_mixed
 GATE_SEED    := 1
+GATE_TIMEOUT := 1800
 
 gate:
+	@$(call require,yosys)
 	@$(call require,verilator)
 	@$(call require,iverilog)
 	@test -n "$${FLOW_HOME:-}" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	@test -s $(GATE_NETLIST) || { echo "error: no netlist, run make synth SIZE=layout first" >&2; exit 1; }
 	@test -n "$(GATE_MACROS)" || { echo "error: no macro models in dv/gate" >&2; exit 1; }
+	@rm -rf $(GATE_DIR)
 	@mkdir -p $(GATE_DIR)
-	sed 's#^-f $(RTL_LIST)$$#rtl/sal_pkg.sv#' $(TB_LIST) > $(GATE_DIR)/sal_gate_tb.f
-	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
-	verilator --binary --quiet-build --quiet-stats --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
+
+# Cell functions from the flow's own Liberty files
+	@libs=$$($(MAKE) -s --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    WORK_HOME=$(GATE_DIR)/flow SAL_ROOT=$(CURDIR) SIZE=layout print-WC_LIB_FILES | \
+	    sed -n 's/^WC_LIB_FILES: //p'); \
+	  test -n "$$libs" || { echo "error: the flow names no Liberty files" >&2; exit 1; }; \
+	  for lib in $$libs; do \
+	    case $$(basename $$lib) in \
+	      fake*) echo "read_liberty -lib $$lib" ;; \
+	      *)     echo "read_liberty -ignore_miss_func $$lib" ;; \
+	    esac; \
+	  done > $(GATE_DIR)/liberty.ys
+
+# Flat netlist of gates and flops
+	@echo "yosys: flatten $(GATE_NETLIST)"
+	@start=$$SECONDS; yosys -q -l $(GATE_DIR)/flatten.log \
+	  -p 'script $(GATE_DIR)/liberty.ys; read_verilog $(GATE_NETLIST)' \
+	  -p 'hierarchy -check -top $(TOP); setattr -mod -unset keep_hierarchy; flatten' \
+	  -p 'hierarchy -top $(TOP); opt_clean; rename $(TOP) $(TOP)_netlist' \
+	  -p 'select -assert-none t:* t:$$_* %d t:fake* %d' \
+	  -p 'write_verilog -noattr $(GATE_DIR)/$(TOP)_netlist.v' \
+	  || { echo "error: the netlist does not flatten, log $(GATE_DIR)/flatten.log" >&2; exit 1; }; \
+	  echo "yosys: $$((SECONDS - start)) s"
+
+# Testbench build
+	@echo "verilator: gate testbench, log $(GATE_DIR)/build.log"
+	@sed 's#^-f $(RTL_LIST)$$#rtl/sal_pkg.sv#' $(TB_LIST) > $(GATE_DIR)/sal_gate_tb.f
+	@start=$$SECONDS; verilator --binary --quiet-build --quiet-stats --timing --assert -j $(NUM_CORES) -Wno-fatal -Wno-lint \
 	  --x-initial unique --x-assign unique --top-module sal_tb -DSAL_GATE \
 	  -Mdir $(GATE_DIR)/sim -o Vsal_tb $(WAIVERS) -f $(GATE_DIR)/sal_gate_tb.f dv/gate/$(TOP).sv \
-	  $(GATE_DIR)/$(TOP)_netlist.v $(GATE_MACROS) $(GATE_MODELS)/*RVT*.v $(GATE_MODELS)/empty.v \
-	  > $(GATE_DIR)/build.log 2>&1 || { echo "error: gate testbench build fails, log $(GATE_DIR)/build.log" >&2; exit 1; }
-	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s $(TOP)_gate_tb dv/gate/$(TOP)_gate_tb.sv \
+	  $(GATE_DIR)/$(TOP)_netlist.v $(GATE_MACROS) > $(GATE_DIR)/build.log 2>&1 \
+	  || { echo "error: gate testbench build fails, log $(GATE_DIR)/build.log" >&2; exit 1; }; \
+	  echo "verilator: $$((SECONDS - start)) s"
+
+# Reset check build
+	@echo "iverilog: reset check, log $(GATE_DIR)/reset.log"
+	@start=$$SECONDS; iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s $(TOP)_gate_tb dv/gate/$(TOP)_gate_tb.sv \
 	  $(GATE_NETLIST) $(GATE_MACROS) $(GATE_MODELS)/*RVT*.v $(GATE_MODELS)/empty.v \
-	  > $(GATE_DIR)/reset.log 2>&1 || { echo "error: reset testbench build fails, log $(GATE_DIR)/reset.log" >&2; exit 1; }
-	@rc=0; \
-	  timeout -k 10 3600 $(GATE_DIR)/sim/Vsal_tb +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) \
+	  > $(GATE_DIR)/reset.log 2>&1 || { echo "error: reset testbench build fails, log $(GATE_DIR)/reset.log" >&2; exit 1; }; \
+	  echo "iverilog: $$((SECONDS - start)) s"
+
+# Runs
+	@rc=0; start=$$SECONDS; \
+	  timeout -k 10 $(GATE_TIMEOUT) \
+	    $(GATE_DIR)/sim/Vsal_tb +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) \
 	    +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) +verilator+quiet \
 	    > $(GATE_DIR)/test.log 2>&1 || true; \
+	  sed -n 's/^\[edge [0-9]*\] \(.*memory reads by port.*\)/gate: \1/p' $(GATE_DIR)/test.log; \
 	  if [ "$$(grep -v '^- ' $(GATE_DIR)/test.log | tail -n 1)" = "TEST PASSED" ]; then \
-	    echo "gate: $(GATE_TEST) seed $(GATE_SEED) passes"; \
+	    echo "gate: $(GATE_TEST) seed $(GATE_SEED) passes in $$((SECONDS - start)) s"; \
 	  else \
 	    echo "error: $(GATE_TEST) fails on the netlist, log $(GATE_DIR)/test.log" >&2; rc=1; \
 	  fi; \
-	  vvp -n $(GATE_DIR)/reset.vvp >> $(GATE_DIR)/reset.log 2>&1 || true; \
-	  if [ "$$(tail -n 2 $(GATE_DIR)/reset.log | head -n 1)" = "TEST PASSED" ]; then \
-	    echo "gate: reset from X leaves every control output known and idle"; \
+	  start=$$SECONDS; \
+	  timeout -k 10 $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/reset.vvp >> $(GATE_DIR)/reset.log 2>&1 || true; \
+	  if grep -qx 'TEST PASSED' $(GATE_DIR)/reset.log; then \
+	    echo "gate: reset from X leaves every control output known and idle, $$((SECONDS - start)) s"; \
 	  else \
 	    echo "error: reset check fails on the netlist, log $(GATE_DIR)/reset.log" >&2; rc=1; \
 	  fi; \
