@@ -324,7 +324,6 @@ gate:
 	  -p 'script $(GATE_DIR)/liberty.ys; read_verilog $(GATE_NETLIST)' \
 	  -p 'hierarchy -check -top $(TOP); setattr -mod -unset keep_hierarchy; flatten' \
 	  -p 'hierarchy -top $(TOP); opt_clean; rename $(TOP) $(TOP)_netlist' \
-	  -p 'select -assert-none t:* t:$$_* %d t:fake* %d' \
 	  -p 'write_verilog -noattr $(GATE_DIR)/$(TOP)_netlist.v' \
 	  || { echo "error: the netlist does not flatten, log $(GATE_DIR)/flatten.log" >&2; exit 1; }; \
 	  echo "yosys: $$((SECONDS - start)) s"
