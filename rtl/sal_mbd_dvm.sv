@@ -191,7 +191,11 @@ module sal_mbd_dvm
 
   logic           [NUM_CLUSTERS-1:0][$clog2(NUM_CLUSTERS+1)-1:0] target_fifo_count;
 
-  // A target sees Sync snoops in job order and completes them in that order
+  // A DVM Complete pops the Sync whose snoop reached its cluster first. That
+  // is job order only because the snoop engine takes one DVM job at a time
+  // from the register above, into every target queue at once, and issues
+  // each queue in order. An engine that let one DVM job pass another would
+  // have to report its AC order here.
   assign target_fifo_push = job_take && job_kind == JOB_SYNC ? forward_targets : '0;
   assign target_fifo_pop  = i_complete_arrive & target_fifo_valid;
 
