@@ -122,7 +122,6 @@ module sal_snoop_filter_bank
   // Decide stage: the row read last cycle is on the RAM output
   logic                            decide_valid_r;
   logic                            decide_fresh_r;
-  logic                            decide_second_r;
   sal_sf_request_t                 decide_op_r;
   logic            [ ROW_BITS-1:0] decide_row;
   logic            [TAG_WIDTH-1:0] decide_tag;
@@ -158,7 +157,6 @@ module sal_snoop_filter_bank
   logic                                             candidate_blocked;
   logic                                             launch;
   logic                                             decide_cancelled;
-  logic                                             victim_wait;
 
   assign o_request_ready  = !clearing_r && !hold_valid_r;
   assign accept           = i_request_valid && o_request_ready;
@@ -181,18 +179,14 @@ module sal_snoop_filter_bank
 
   // A same-set op in the decide stage has not written yet, so the read waits
   // rather than forwarding; this also keeps a victim's set from being read
-  // before it is closed. An op that needs a victim keeps the decide stage a
-  // second cycle, so nothing launches behind it.
-  assign candidate_blocked = write_valid_r || candidate_closed || victim_wait ||
+  // before it is closed.
+  assign candidate_blocked = write_valid_r || candidate_closed ||
                              (decide_valid_r && decide_row == candidate_row);
 
   assign launch = candidate_valid && !candidate_blocked;
 
-  // The lookup is reported from the decide stage, so the victim grant comes
-  // back in the second decide cycle, which only an op that needs a victim
-  // uses.
-  assign o_lookup_valid = decide_valid_r && !decide_second_r;
-  assign o_lookup_tracker = decide_op_r.tracker;
+  assign o_lookup_valid = launch;
+  assign o_lookup_tracker = candidate.tracker;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -215,13 +209,11 @@ module sal_snoop_filter_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      decide_valid_r  <= 1'b0;
-      decide_fresh_r  <= 1'b0;
-      decide_second_r <= 1'b0;
+      decide_valid_r <= 1'b0;
+      decide_fresh_r <= 1'b0;
     end else begin
-      decide_valid_r  <= launch || victim_wait;
-      decide_fresh_r  <= launch && !hold_valid_r;
-      decide_second_r <= victim_wait;
+      decide_valid_r <= launch;
+      decide_fresh_r <= launch && !hold_valid_r;
     end
   end
 
@@ -340,7 +332,6 @@ module sal_snoop_filter_bank
   logic                           row_changed;
   row_t                           new_row;
   logic                           decided;
-  logic                           respond;
 
   assign opcode          = decide_op_r.opcode;
   assign allocating      = (is_shared_read(opcode) || is_unique_request(opcode)) && requester != '0;
@@ -352,7 +343,7 @@ module sal_snoop_filter_bank
 
   assign allocate        = allocating && !hit;
   assign needs_victim    = allocate && !free_found;
-  assign retry           = decide_second_r && (!i_victim_grant || closed_valid_r == '1);
+  assign retry           = needs_victim && (!i_victim_grant || closed_valid_r == '1);
 
   assign present         = hit ? old_entry.presence : '0;
   assign holders         = present & i_in_domain & ~requester;
@@ -429,36 +420,28 @@ module sal_snoop_filter_bank
     end
   end
 
-  // First decide cycle, whose row is on the RAM output
-  assign decided     = decide_valid_r && !decide_second_r && !decide_cancelled;
-  assign victim_wait = decided && needs_victim;
-  assign respond     = (decided && !needs_victim) || decide_second_r;
+  assign decided = decide_valid_r && !decide_cancelled;
 
   // ==========================================================================
   // Response, victim and write-back registers
   // ==========================================================================
 
-  // The first decide cycle of an op that needs a victim loads every field
-  // and the new row, and the second cycle sends them once the grant is known
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_response_valid <= 1'b0;
       o_victim_valid   <= 1'b0;
       write_valid_r    <= 1'b0;
     end else begin
-      o_response_valid <= respond;
-      o_victim_valid   <= decide_second_r && !retry;
-      write_valid_r    <= (decided && !needs_victim && row_changed) ||
-                          (decide_second_r && !retry);
+      o_response_valid <= decided;
+      o_victim_valid   <= decided && needs_victim && !retry;
+      write_valid_r    <= decided && !retry && row_changed;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (respond) begin
-      o_response.retry <= retry;
-    end
     if (decided) begin
       o_response.tracker           <= decide_op_r.tracker;
+      o_response.retry             <= retry;
       o_response.requester_present <= (present & requester) != '0;
       o_response.holders           <= MAX_CLUSTERS'(holders);
       o_response.unique_hint       <= hit && old_entry.unique_hint;
@@ -483,11 +466,11 @@ module sal_snoop_filter_bank
     if (!i_rst_n) begin
       victim_pointer_r <= '0;
       holder_pointer_r <= '0;
-    end else begin
-      if (decide_second_r && !retry) begin
+    end else if (decided && !retry) begin
+      if (needs_victim) begin
         victim_pointer_r <= victim_pointer_r == LAST_WAY ? '0 : victim_pointer_r + 1'b1;
       end
-      if (decided && one_holder) begin
+      if (one_holder) begin
         holder_pointer_r <= picked == LAST_CLUSTER ? '0 : picked + 1'b1;
       end
     end
@@ -499,7 +482,7 @@ module sal_snoop_filter_bank
 
   logic close_set;
 
-  assign close_set = decide_second_r && !retry;
+  assign close_set = decided && needs_victim && !retry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -555,12 +538,6 @@ module sal_snoop_filter_bank
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_valid_r && launch))
   else $error("sal_snoop_filter_bank: read launched over a pending write");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(victim_wait && launch))
-  else $error("sal_snoop_filter_bank: read launched behind an op that waits for its grant");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_second_r |=> !decide_second_r)
-  else $error("sal_snoop_filter_bank: op kept the decide stage more than two cycles");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_victim_placed |-> closed_valid_r[closed_head_r] || o_victim_valid)
