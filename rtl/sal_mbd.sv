@@ -59,6 +59,11 @@ module sal_mbd
   localparam int TRACKER_INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
   localparam int DVM_RESPONSES = 3 * NUM_CLUSTERS;
 
+  // DVM Complete R beats a cluster may owe at once, one for the Sync of every
+  // other cluster and one more
+  localparam int COMPLETE_DEPTH = NUM_CLUSTERS;
+  localparam int COMPLETE_COUNT_WIDTH = $clog2(COMPLETE_DEPTH + 1);
+
   // R sources in arbiter order: barriers by port, DVM records, error
   localparam int STREAM_DVM = NUM_PORTS;
   localparam int STREAM_ERROR = NUM_PORTS + DVM_RESPONSES;
@@ -83,9 +88,12 @@ module sal_mbd
   typedef struct packed {
     logic message;
     logic sync;
-    logic complete;
     logic error;
   } owed_t;
+
+  typedef logic [COMPLETE_COUNT_WIDTH-1:0] complete_count_t;
+
+  localparam complete_count_t COMPLETE_FULL = complete_count_t'(COMPLETE_DEPTH);
 
   // ==========================================================================
   // Request registers
@@ -137,7 +145,7 @@ module sal_mbd
   logic             [    NUM_CLUSTERS-1:0] message_busy;
   logic             [    NUM_CLUSTERS-1:0] sync_busy;
   logic             [    NUM_CLUSTERS-1:0] complete_owed;
-  logic             [    NUM_CLUSTERS-1:0] complete_response_busy;
+  complete_count_t  [    NUM_CLUSTERS-1:0] complete_count_r;
   logic                                    error_response_valid_r;
   owed_t            [       NUM_PORTS-1:0] owed_r;
 
@@ -174,7 +182,7 @@ module sal_mbd
     if (port < NUM_CLUSTERS) begin : g_cluster
       assign message_full           = message_busy[port] || owed_r[port].message;
       assign sync_full              = sync_busy[port] || owed_r[port].sync;
-      assign complete_full          = complete_response_busy[port] || owed_r[port].complete;
+      assign complete_full          = complete_count_r[port] == COMPLETE_FULL;
       assign message_allocate[port] = accept[port] && request_message;
       assign sync_allocate[port]    = accept[port] && request_sync;
       assign complete_arrive[port]  = accept[port] && request_complete;
@@ -185,10 +193,11 @@ module sal_mbd
     end
 
     // A second barrier or Sync becomes an error response, which needs the
-    // error register. A message or Complete waits for its own record
-    // instead. A Sync counts until its R handshake, and a message or
-    // Complete record is not reused before that handshake, so one R beat of
-    // each kind is owed at most.
+    // error register. A message waits for its own record instead, and a
+    // Complete waits only while COMPLETE_DEPTH of its R beats are owed. A
+    // Sync counts until its R handshake, and a message record is not reused
+    // before that handshake, so one R beat of each of these kinds is owed
+    // at most.
     always_comb begin
       slot_busy = 1'b0;
       if (request_barrier) begin
@@ -318,8 +327,9 @@ module sal_mbd
   // R beats owed
   // ==========================================================================
 
-  owed_t [NUM_PORTS-1:0] owed_set;
-  owed_t [NUM_PORTS-1:0] handshake_r;
+  owed_t [   NUM_PORTS-1:0] owed_set;
+  owed_t [   NUM_PORTS-1:0] handshake_r;
+  logic  [NUM_CLUSTERS-1:0] complete_handshake_r;
 
   function automatic logic source_done(input logic valid, input sal_read_done_t done,
                                        input stream_source_e source);
@@ -328,7 +338,8 @@ module sal_mbd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      handshake_r <= '0;
+      handshake_r          <= '0;
+      complete_handshake_r <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         handshake_r[port].message <= source_done(
@@ -337,12 +348,13 @@ module sal_mbd
         handshake_r[port].sync <= source_done(
             i_read_done_valid[port], i_read_done[port], SOURCE_SYNC
         );
-        handshake_r[port].complete <= source_done(
-            i_read_done_valid[port], i_read_done[port], SOURCE_COMPLETE
-        );
         handshake_r[port].error <= source_done(
             i_read_done_valid[port], i_read_done[port], SOURCE_ERROR
         );
+      end
+      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+        complete_handshake_r[cluster] <=
+            source_done(i_read_done_valid[cluster], i_read_done[cluster], SOURCE_COMPLETE);
       end
     end
   end
@@ -350,9 +362,8 @@ module sal_mbd
   always_comb begin
     owed_set = '0;
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      owed_set[cluster].message  = message_allocate[cluster];
-      owed_set[cluster].sync     = sync_allocate[cluster];
-      owed_set[cluster].complete = complete_arrive[cluster];
+      owed_set[cluster].message = message_allocate[cluster];
+      owed_set[cluster].sync    = sync_allocate[cluster];
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       owed_set[port].error = reject_grant[port] && !request_r[port].is_write;
@@ -364,6 +375,19 @@ module sal_mbd
       owed_r <= '0;
     end else begin
       owed_r <= (owed_r & ~handshake_r) | owed_set;
+    end
+  end
+
+  // DVM Complete beats leave in arrival order, one source per cluster
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      complete_count_r <= '0;
+    end else begin
+      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+        complete_count_r[cluster] <= complete_count_r[cluster] +
+            COMPLETE_COUNT_WIDTH'(complete_arrive[cluster]) -
+            COMPLETE_COUNT_WIDTH'(complete_handshake_r[cluster]);
+      end
     end
   end
 
@@ -383,13 +407,27 @@ module sal_mbd
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_barrier
     localparam int PORT = slot / 2;
 
-    logic                     sync_r;
-    logic  [NUM_TRACKERS-1:0] trackers_r;
-    logic  [NUM_TRACKERS-1:0] trackers_keep;
-    logic  [POSTED_WIDTH-1:0] posted_r;
-    logic  [POSTED_WIDTH-1:0] posted_added;
-    owed_t                    owed_wait_r;
-    logic                     barrier_done;
+    logic                               sync_r;
+    logic            [NUM_TRACKERS-1:0] trackers_r;
+    logic            [NUM_TRACKERS-1:0] trackers_keep;
+    logic            [POSTED_WIDTH-1:0] posted_r;
+    logic            [POSTED_WIDTH-1:0] posted_added;
+    owed_t                              owed_wait_r;
+    complete_count_t                    complete_wait_r;
+    complete_count_t                    complete_owed_now;
+    logic                               complete_handshake;
+    logic                               barrier_done;
+
+    // DVM Complete beats are counted, not masked, because a cluster may send
+    // more of them while its barrier waits
+    if (PORT < NUM_CLUSTERS) begin : g_complete_wait
+      assign complete_owed_now  = complete_count_r[PORT] -
+                                  COMPLETE_COUNT_WIDTH'(complete_handshake_r[PORT]);
+      assign complete_handshake = complete_handshake_r[PORT];
+    end else begin : g_no_complete_wait
+      assign complete_owed_now  = '0;
+      assign complete_handshake = 1'b0;
+    end
 
     // A synchronization barrier also keeps every tracker that owes a posted
     // write, but only trackers already in its mask, so posted writes owed
@@ -408,7 +446,8 @@ module sal_mbd
       end
     end
 
-    assign barrier_done = trackers_r == '0 && owed_wait_r == '0 && (!sync_r || posted_r == '0);
+    assign barrier_done = trackers_r == '0 && owed_wait_r == '0 && complete_wait_r == '0 &&
+        (!sync_r || posted_r == '0);
 
     // The masks start full and are narrowed every cycle, so the first cycle
     // of the wait takes the snapshot. A tracker, write ID or R beat that
@@ -420,6 +459,7 @@ module sal_mbd
         trackers_r            <= '0;
         posted_r              <= '0;
         owed_wait_r           <= '0;
+        complete_wait_r       <= '0;
       end else begin
         unique case (barrier_state_r[slot])
           BARRIER_IDLE: begin
@@ -428,12 +468,16 @@ module sal_mbd
               trackers_r            <= '1;
               posted_r              <= '1;
               owed_wait_r           <= '1;
+              complete_wait_r       <= complete_owed_now;
             end
           end
           BARRIER_WAIT: begin
             trackers_r  <= trackers_r & trackers_keep;
             posted_r    <= (posted_r & posted_pending) | posted_added;
             owed_wait_r <= owed_wait_r & owed_r[PORT];
+            if (complete_handshake && complete_wait_r != '0) begin
+              complete_wait_r <= complete_wait_r - 1'b1;
+            end
             if (barrier_done) begin
               barrier_state_r[slot] <= BARRIER_RESPOND;
             end
@@ -481,31 +525,31 @@ module sal_mbd
   end
 
   sal_mbd_dvm #(
-      .NUM_CLUSTERS(NUM_CLUSTERS)
+      .NUM_CLUSTERS  (NUM_CLUSTERS),
+      .COMPLETE_DEPTH(COMPLETE_DEPTH)
   ) u_dvm (
-      .i_clk                   (i_clk),
-      .i_rst_n                 (i_rst_n),
-      .i_in_domain             (i_in_domain),
-      .i_message_allocate      (message_allocate),
-      .i_sync_allocate         (sync_allocate),
-      .i_complete_arrive       (complete_arrive),
-      .i_request_id            (dvm_request_id),
-      .i_request_addr          (dvm_request_addr),
-      .o_message_busy          (message_busy),
-      .o_sync_busy             (sync_busy),
-      .o_complete_owed         (complete_owed),
-      .o_complete_response_busy(complete_response_busy),
-      .o_dvm_job_valid         (o_dvm_job_valid),
-      .i_dvm_job_ready         (i_dvm_job_ready),
-      .o_dvm_job               (o_dvm_job),
-      .i_dvm_done_valid        (i_dvm_done_valid),
-      .i_dvm_done              (i_dvm_done),
-      .i_complete_cr           (i_dvm_complete_cr),
-      .o_response_valid        (dvm_response_valid),
-      .o_response_id           (dvm_response_id),
-      .o_response_error        (dvm_response_error),
-      .i_response_taken        (dvm_response_taken),
-      .o_cluster_busy          (dvm_cluster_busy)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_in_domain       (i_in_domain),
+      .i_message_allocate(message_allocate),
+      .i_sync_allocate   (sync_allocate),
+      .i_complete_arrive (complete_arrive),
+      .i_request_id      (dvm_request_id),
+      .i_request_addr    (dvm_request_addr),
+      .o_message_busy    (message_busy),
+      .o_sync_busy       (sync_busy),
+      .o_complete_owed   (complete_owed),
+      .o_dvm_job_valid   (o_dvm_job_valid),
+      .i_dvm_job_ready   (i_dvm_job_ready),
+      .o_dvm_job         (o_dvm_job),
+      .i_dvm_done_valid  (i_dvm_done_valid),
+      .i_dvm_done        (i_dvm_done),
+      .i_complete_cr     (i_dvm_complete_cr),
+      .o_response_valid  (dvm_response_valid),
+      .o_response_id     (dvm_response_id),
+      .o_response_error  (dvm_response_error),
+      .i_response_taken  (dvm_response_taken),
+      .o_cluster_busy    (dvm_cluster_busy)
   );
 
   // ==========================================================================
@@ -720,6 +764,16 @@ module sal_mbd
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (handshake_r & ~owed_r) == '0)
   else $error("sal_mbd: R handshake of a beat that was not owed");
+
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_complete_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      complete_handshake_r[cluster] |-> complete_count_r[cluster] != '0)
+    else $error("sal_mbd: DVM Complete beat of cluster %0d handshaken but not owed", cluster);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(complete_count_r[cluster]) <= COMPLETE_DEPTH)
+    else $error("sal_mbd: cluster %0d owes more DVM Complete beats than the depth", cluster);
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(b_error_take))
   else $error("sal_mbd: error B on more than one port");

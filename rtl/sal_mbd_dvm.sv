@@ -5,7 +5,8 @@
 module sal_mbd_dvm
   import sal_pkg::*;
 #(
-    parameter int NUM_CLUSTERS = 4
+    parameter int NUM_CLUSTERS   = 4,
+    parameter int COMPLETE_DEPTH = 4
 ) (
     input logic                    i_clk,
     input logic                    i_rst_n,
@@ -20,7 +21,6 @@ module sal_mbd_dvm
     output logic [NUM_CLUSTERS-1:0]                   o_message_busy,
     output logic [NUM_CLUSTERS-1:0]                   o_sync_busy,
     output logic [NUM_CLUSTERS-1:0]                   o_complete_owed,
-    output logic [NUM_CLUSTERS-1:0]                   o_complete_response_busy,
 
     // DVM snoops through the snoop engine
     output logic                             o_dvm_job_valid,
@@ -44,6 +44,11 @@ module sal_mbd_dvm
   localparam int JOB_INDEX_WIDTH = $clog2(JOB_SOURCES);
 
   typedef logic [CLUSTER_WIDTH-1:0] cluster_index_t;
+
+  typedef struct packed {
+    logic                    error;
+    logic [REQ_ID_WIDTH-1:0] id;
+  } complete_response_t;
 
   typedef enum logic [1:0] {
     MESSAGE_IDLE,
@@ -77,7 +82,6 @@ module sal_mbd_dvm
   message_state_e  [   NUM_CLUSTERS-1:0]                 message_state_r;
   sync_state_e     [   NUM_CLUSTERS-1:0]                 sync_state_r;
   complete_state_e [   NUM_CLUSTERS-1:0]                 complete_state_r;
-  logic            [   NUM_CLUSTERS-1:0]                 complete_response_valid_r;
 
   logic            [   NUM_CLUSTERS-1:0][ADDR_WIDTH-1:0] message_addr_r;
   logic            [   NUM_CLUSTERS-1:0][ADDR_WIDTH-1:0] sync_addr_r;
@@ -227,10 +231,10 @@ module sal_mbd_dvm
   logic [NUM_CLUSTERS-1:0]                   sync_error_r;
   logic [NUM_CLUSTERS-1:0][REQ_ID_WIDTH-1:0] sync_id_r;
   logic [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0] complete_wait_r;
-  logic [NUM_CLUSTERS-1:0]                   complete_response_error_r;
-  logic [NUM_CLUSTERS-1:0][REQ_ID_WIDTH-1:0] complete_response_id_r;
   logic [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0] complete_clear;
   logic [NUM_CLUSTERS-1:0]                   complete_waiting;
+  logic [NUM_CLUSTERS-1:0]                   complete_response_valid;
+  logic [NUM_CLUSTERS-1:0]                   complete_room;
 
   always_comb begin
     complete_clear = '0;
@@ -389,23 +393,30 @@ module sal_mbd_dvm
       end
     end
 
-    // R beat for a DVM Complete this cluster sent, SLVERR when none was owed
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        complete_response_valid_r[cluster] <= 1'b0;
-      end else if (i_complete_arrive[cluster]) begin
-        complete_response_valid_r[cluster] <= 1'b1;
-      end else if (i_response_taken[2*NUM_CLUSTERS+cluster]) begin
-        complete_response_valid_r[cluster] <= 1'b0;
-      end
-    end
+    // R beats for the DVM Completes this cluster sent, in arrival order,
+    // SLVERR when none was owed. sal_mbd limits the beats owed to the depth.
+    complete_response_t complete_entry;
+    complete_response_t complete_head;
 
-    always_ff @(posedge i_clk) begin
-      if (i_complete_arrive[cluster]) begin
-        complete_response_id_r[cluster]    <= i_request_id[cluster];
-        complete_response_error_r[cluster] <= !target_fifo_valid[cluster];
-      end
-    end
+    assign complete_entry.id    = i_request_id[cluster];
+    assign complete_entry.error = !target_fifo_valid[cluster];
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    sal_fifo #(
+        .T    (complete_response_t),
+        .DEPTH(COMPLETE_DEPTH)
+    ) u_complete_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_complete_arrive[cluster]),
+        .o_ready(complete_room[cluster]),
+        .i_data (complete_entry),
+        .o_valid(complete_response_valid[cluster]),
+        .i_ready(i_response_taken[2*NUM_CLUSTERS+cluster]),
+        .o_data (complete_head),
+        .o_count()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     assign o_response_valid[cluster] = message_state_r[cluster] == MESSAGE_RESPOND;
     assign o_response_id[cluster] = message_id_r[cluster];
@@ -413,17 +424,16 @@ module sal_mbd_dvm
     assign o_response_valid[NUM_CLUSTERS+cluster] = sync_state_r[cluster] == SYNC_RESPOND;
     assign o_response_id[NUM_CLUSTERS+cluster] = sync_id_r[cluster];
     assign o_response_error[NUM_CLUSTERS+cluster] = sync_error_r[cluster];
-    assign o_response_valid[2*NUM_CLUSTERS+cluster] = complete_response_valid_r[cluster];
-    assign o_response_id[2*NUM_CLUSTERS+cluster] = complete_response_id_r[cluster];
-    assign o_response_error[2*NUM_CLUSTERS+cluster] = complete_response_error_r[cluster];
+    assign o_response_valid[2*NUM_CLUSTERS+cluster] = complete_response_valid[cluster];
+    assign o_response_id[2*NUM_CLUSTERS+cluster] = complete_head.id;
+    assign o_response_error[2*NUM_CLUSTERS+cluster] = complete_head.error;
 
     assign o_message_busy[cluster] = message_state_r[cluster] != MESSAGE_IDLE;
     assign o_sync_busy[cluster] = sync_state_r[cluster] != SYNC_IDLE;
-    assign o_complete_response_busy[cluster] = complete_response_valid_r[cluster];
 
     // A job still in the output register counts for its origin and targets
     assign o_cluster_busy[cluster] = o_message_busy[cluster] || o_sync_busy[cluster] ||
-        target_fifo_valid[cluster] || complete_response_valid_r[cluster] ||
+        target_fifo_valid[cluster] || complete_response_valid[cluster] ||
         (dvm_job_valid_r && (dvm_job_r.targets[cluster] ||
                              dvm_job_r.origin == PORT_WIDTH'(cluster)));
   end
@@ -462,9 +472,11 @@ module sal_mbd_dvm
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_message_allocate & o_message_busy) == '0 && (i_sync_allocate & o_sync_busy) == '0 &&
-      (i_complete_arrive & o_complete_response_busy) == '0)
+    (i_message_allocate & o_message_busy) == '0 && (i_sync_allocate & o_sync_busy) == '0)
   else $error("sal_mbd_dvm: request allocated over a busy record");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_complete_arrive & ~complete_room) == '0)
+  else $error("sal_mbd_dvm: DVM Complete response FIFO overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dvm_done_valid |-> 32'(i_dvm_done.origin) < NUM_CLUSTERS)
