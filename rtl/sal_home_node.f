@@ -5,9 +5,13 @@ rtl/sal_ingress.sv
 rtl/sal_tracker_alloc.sv
 rtl/sal_tracker_place.sv
 rtl/sal_tracker_pick.sv
+rtl/sal_tracker_sched.sv
 rtl/sal_tracker_issue.sv
 rtl/sal_tracker_ack.sv
+rtl/sal_tracker_buffer.sv
+rtl/sal_tracker_error.sv
 rtl/sal_tracker_entry.sv
+rtl/sal_tracker_slot.sv
 rtl/sal_tracker_table.sv
 rtl/sal_snoop_filter_bank.sv
 rtl/sal_snoop_filter.sv

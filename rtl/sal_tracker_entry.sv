@@ -744,10 +744,11 @@ module sal_tracker_entry
     end
   end
 
-  // Request fields need no reset. The allocation fields are zero unless this
-  // tracker is allocated, so they are ORed with the held value.
+  // Request fields need no reset
   always_ff @(posedge i_clk) begin
-    info_r <= i_allocate_info | (info_r & {$bits(sal_tracker_info_t) {!i_allocate}});
+    if (i_allocate) begin
+      info_r <= i_allocate_info;
+    end
   end
 
   // Place of the response in its cluster's acknowledge order

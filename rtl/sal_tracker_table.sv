@@ -129,8 +129,6 @@ module sal_tracker_table
   logic              [NUM_TRACKERS-1:0]                     issued_vector;
   logic              [NUM_TRACKERS-1:0]                     started_now;
   logic              [NUM_TRACKERS-1:0]                     allocate;
-  logic              [NUM_TRACKERS-1:0]                     ack_wait;
-  logic              [NUM_TRACKERS-1:0][SEQUENCE_WIDTH-1:0] ack_order;
   sal_snoop_job_t    [NUM_TRACKERS-1:0]                     entry_job;
   sal_mem_request_t  [NUM_TRACKERS-1:0]                     entry_mem;
   sal_read_stream_t  [NUM_TRACKERS-1:0]                     entry_stream;
@@ -311,154 +309,67 @@ module sal_tracker_table
   // Schedulers
   // ==========================================================================
 
-  logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] filter_request;
-  logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] mem_request;
-  logic [ NUM_TRACKERS-1:0]                    b_request;
-  logic [ NUM_TRACKERS-1:0]                    stream_request;
   logic [    NUM_BANKS-1:0]                    filter_pick_valid;
   logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_pick;
+  logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] filter_grant;
   logic [    NUM_BANKS-1:0]                    mem_pick_valid;
+  logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] mem_grant;
   logic                                        snoop_pick_valid;
+  logic [ NUM_TRACKERS-1:0]                    snoop_grant;
   logic                                        stream_pick_valid;
+  logic [ NUM_TRACKERS-1:0]                    stream_grant;
   logic                                        b_pick_valid;
   logic [TRACKER_WIDTH-1:0]                    b_pick;
+  logic [ NUM_TRACKERS-1:0]                    b_grant;
   logic [    NUM_PORTS-1:0]                    b_port_free;
-
-  // Snoop room, with absent clusters always free. A job picked here is
-  // offered in the next cycle and needs room for two, a job from a filter
-  // response goes out at once and needs room for one.
-  logic [ MAX_CLUSTERS-1:0]                    snoop_room;
-  logic [ MAX_CLUSTERS-1:0]                    snoop_room_2;
   logic [ MAX_CLUSTERS-1:0]                    fast_snoop_room;
-  logic [ MAX_CLUSTERS-1:0]                    reserved_r;
-  logic [ NUM_TRACKERS-1:0]                    reserve_owner_r;
-  logic [ NUM_TRACKERS-1:0]                    snoop_request;
-
-  always_comb begin
-    snoop_room                     = '1;
-    snoop_room_2                   = '1;
-    snoop_room[NUM_CLUSTERS-1:0]   = i_snoop_room;
-    snoop_room_2[NUM_CLUSTERS-1:0] = i_snoop_room_2;
-  end
-
-  assign fast_snoop_room = snoop_room & ~reserved_r;
-
-  // A response whose last beat still waits for snoops would hold its port's R
-  // channel, so it starts only while no other response of the port is ready.
-  // The ready ports are registered to keep this off the pick path, which lets
-  // at most one such start slip in as another response becomes ready.
-  logic [NUM_PORTS-1:0] port_ready_nxt;
-  logic [NUM_PORTS-1:0] port_ready_r;
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      port_ready_nxt[port] = i_mbd_stream_valid && i_mbd_stream_port == PORT_WIDTH'(port);
-      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-        if (stream_ready[entry] && final_vector[entry] && port_select[entry][port]) begin
-          port_ready_nxt[port] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_ready_r <= '0;
-    end else begin
-      port_ready_r <= port_ready_nxt;
-    end
-  end
+  logic [ NUM_TRACKERS-1:0]                    bank_vector;
+  logic [ NUM_TRACKERS-1:0][ MAX_CLUSTERS-1:0] job_targets;
 
   always_comb begin
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        filter_request[bank][entry] = filter_ready[entry] && info[entry].line[0] == 1'(bank);
-        mem_request[bank][entry]    = mem_ready[entry] && info[entry].line[0] == 1'(bank);
-      end
-      snoop_request[entry] = snoop_ready[entry] &&
-                             (entry_job[entry].targets & ~snoop_room_2) == '0 &&
-                             (reserve_owner_r[entry] || (entry_job[entry].targets & reserved_r) == '0);
-      stream_request[entry] = stream_ready[entry] && (i_stream_room & port_select[entry]) != '0 &&
-                              (final_vector[entry] || (port_ready_r & port_select[entry]) == '0);
-      b_request[entry] = b_ready[entry] && (b_port_free & port_select[entry]) != '0;
+      bank_vector[entry] = info[entry].line[0];
+      job_targets[entry] = entry_job[entry].targets;
     end
   end
 
-  // Pick slots in the shared age order
-  localparam int PICK_FILTER = 0;
-  localparam int PICK_MEM = PICK_FILTER + NUM_BANKS;
-  localparam int PICK_SNOOP = PICK_MEM + NUM_BANKS;
-  localparam int PICK_STREAM = PICK_SNOOP + 1;
-  localparam int PICK_B = PICK_STREAM + 1;
-  localparam int PICK_SNOOP_OLDEST = PICK_B + 1;
-  localparam int NUM_PICKS = PICK_SNOOP_OLDEST + 1;
-
-  logic [NUM_PICKS-1:0][NUM_TRACKERS-1:0] pick_request;
-  logic [NUM_PICKS-1:0]                   pick_valid;
-  logic [NUM_PICKS-1:0][NUM_TRACKERS-1:0] pick_grant;
-  logic [NUM_PICKS-1:0][ INDEX_WIDTH-1:0] pick_index;
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      pick_request[PICK_FILTER+bank] = filter_request[bank];
-      pick_request[PICK_MEM+bank]    = mem_request[bank];
-    end
-    pick_request[PICK_SNOOP]        = snoop_request;
-    pick_request[PICK_STREAM]       = stream_request;
-    pick_request[PICK_B]            = b_request;
-    pick_request[PICK_SNOOP_OLDEST] = snoop_ready;
-  end
-
-  sal_tracker_pick #(
-      .NUM_TRACKERS(NUM_TRACKERS),
-      .NUM_PICKS   (NUM_PICKS)
-  ) u_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_allocate(allocate),
-      .i_ready   (pick_request),
-      .o_valid   (pick_valid),
-      .o_grant   (pick_grant),
-      .o_index   (pick_index)
+  sal_tracker_sched #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_sched (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_allocate        (allocate),
+      .i_filter_ready    (filter_ready),
+      .i_mem_ready       (mem_ready),
+      .i_snoop_ready     (snoop_ready),
+      .i_stream_ready    (stream_ready),
+      .i_b_ready         (b_ready),
+      .i_final           (final_vector),
+      .i_bank            (bank_vector),
+      .i_port_select     (port_select),
+      .i_targets         (job_targets),
+      .i_snoop_room      (i_snoop_room),
+      .i_snoop_room_2    (i_snoop_room_2),
+      .o_fast_snoop_room (fast_snoop_room),
+      .i_stream_room     (i_stream_room),
+      .i_mbd_stream_valid(i_mbd_stream_valid),
+      .i_mbd_stream_port (i_mbd_stream_port),
+      .i_b_port_free     (b_port_free),
+      .o_filter_valid    (filter_pick_valid),
+      .o_filter_pick     (filter_pick),
+      .o_filter_grant    (filter_grant),
+      .o_mem_valid       (mem_pick_valid),
+      .o_mem_grant       (mem_grant),
+      .o_snoop_valid     (snoop_pick_valid),
+      .o_snoop_grant     (snoop_grant),
+      .o_stream_valid    (stream_pick_valid),
+      .o_stream_grant    (stream_grant),
+      .o_b_valid         (b_pick_valid),
+      .o_b_pick          (b_pick),
+      .o_b_grant         (b_grant)
   );
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      filter_pick_valid[bank] = pick_valid[PICK_FILTER+bank];
-      filter_pick[bank]       = TRACKER_WIDTH'(pick_index[PICK_FILTER+bank]);
-      mem_pick_valid[bank]    = pick_valid[PICK_MEM+bank];
-    end
-  end
-
-  assign snoop_pick_valid = pick_valid[PICK_SNOOP];
-
-  // The oldest snoop job that lacks room reserves its targets in the next
-  // cycle, so younger jobs cannot keep taking the slots it waits for
-  logic [MAX_CLUSTERS-1:0] oldest_targets;
-  logic                    oldest_blocked;
-
-  always_comb begin
-    oldest_targets = '0;
-    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      oldest_targets = oldest_targets |
-          (entry_job[entry].targets & {MAX_CLUSTERS{pick_grant[PICK_SNOOP_OLDEST][entry]}});
-    end
-    oldest_blocked = pick_valid[PICK_SNOOP_OLDEST] && (oldest_targets & ~snoop_room_2) != '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reserved_r      <= '0;
-      reserve_owner_r <= '0;
-    end else begin
-      reserved_r      <= oldest_blocked ? oldest_targets : '0;
-      reserve_owner_r <= oldest_blocked ? pick_grant[PICK_SNOOP_OLDEST] : '0;
-    end
-  end
-
-  assign stream_pick_valid = pick_valid[PICK_STREAM];
-  assign b_pick_valid      = pick_valid[PICK_B];
-  assign b_pick            = TRACKER_WIDTH'(pick_index[PICK_B]);
 
   // ==========================================================================
   // Filter, snoop and memory issue
@@ -510,11 +421,11 @@ module sal_tracker_table
       .i_entry_mem         (entry_mem),
       .i_filter_pick_valid (filter_pick_valid),
       .i_filter_pick       (filter_pick),
-      .i_filter_grant      (pick_grant[PICK_FILTER+:NUM_BANKS]),
+      .i_filter_grant      (filter_grant),
       .i_snoop_pick_valid  (snoop_pick_valid),
-      .i_snoop_grant       (pick_grant[PICK_SNOOP]),
+      .i_snoop_grant       (snoop_grant),
       .i_mem_pick_valid    (mem_pick_valid),
-      .i_mem_grant         (pick_grant[PICK_MEM+:NUM_BANKS]),
+      .i_mem_grant         (mem_grant),
       .o_sf_request_valid  (o_sf_request_valid),
       .i_sf_request_ready  (i_sf_request_ready),
       .o_sf_request        (o_sf_request),
@@ -546,88 +457,36 @@ module sal_tracker_table
   );
 
   // ==========================================================================
-  // Line clears
+  // Line clears and R streams
   // ==========================================================================
 
-  // Admissions clear their line in the next cycle, which is also the first
-  // cycle in which W data can reach the buffer, and the buffer applies a
-  // clear ahead of a write in the same cycle. Victims get no data before
-  // their snoops, so their clears take the cycles without an admission.
-  logic [ NUM_TRACKERS-1:0] clear_lowest;
-  logic [TRACKER_WIDTH-1:0] clear_index;
   logic                     victim_clear;
+  logic [TRACKER_WIDTH-1:0] clear_index;
+  logic                     stream_load;
+  logic                     stream_accept;
 
-  assign clear_lowest = clear_ready & (~clear_ready + 1'b1);
+  sal_tracker_buffer #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_buffer (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_admit_fire        (admit_fire),
+      .i_admit_tracker     (o_admit_tracker),
+      .i_clear_ready       (clear_ready),
+      .o_victim_clear      (victim_clear),
+      .o_clear_index       (clear_index),
+      .o_line_clear_valid  (o_line_clear_valid),
+      .o_line_clear_tracker(o_line_clear_tracker),
+      .i_stream_pick_valid (stream_pick_valid),
+      .i_stream_grant      (stream_grant),
+      .i_entry_stream      (entry_stream),
+      .o_stream_load       (stream_load),
+      .o_stream_accept     (stream_accept),
+      .o_stream_valid      (o_stream_valid),
+      .i_stream_ready      (i_stream_ready),
+      .o_stream            (o_stream)
+  );
 
-  always_comb begin
-    clear_index = '0;
-    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      if (clear_lowest[entry]) begin
-        clear_index = clear_index | TRACKER_WIDTH'(entry);
-      end
-    end
-  end
-
-  assign victim_clear = !admit_fire && clear_ready != '0;
-
-  logic                     line_clear_valid_r;
-  logic [TRACKER_WIDTH-1:0] line_clear_tracker_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_clear_valid_r <= 1'b0;
-    end else begin
-      line_clear_valid_r <= admit_fire || victim_clear;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    line_clear_tracker_r <= admit_fire ? o_admit_tracker : clear_index;
-  end
-
-  assign o_line_clear_valid   = line_clear_valid_r;
-  assign o_line_clear_tracker = line_clear_tracker_r;
-
-  // ==========================================================================
-  // R streams
-  // ==========================================================================
-
-  logic             stream_out_valid_r;
-  sal_read_stream_t stream_out_r;
-  logic             stream_accept;
-  logic             stream_load;
-
-  assign stream_accept = stream_out_valid_r && i_stream_ready;
-  assign stream_load   = stream_pick_valid && (!stream_out_valid_r || stream_accept);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stream_out_valid_r <= 1'b0;
-    end else if (stream_load) begin
-      stream_out_valid_r <= 1'b1;
-    end else if (stream_accept) begin
-      stream_out_valid_r <= 1'b0;
-    end
-  end
-
-  sal_read_stream_t stream_pick_stream;
-
-  always_comb begin
-    stream_pick_stream = '0;
-    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      stream_pick_stream = stream_pick_stream |
-          (entry_stream[entry] & {$bits(sal_read_stream_t) {pick_grant[PICK_STREAM][entry]}});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stream_load) begin
-      stream_out_r <= stream_pick_stream;
-    end
-  end
-
-  assign o_stream_valid = stream_out_valid_r;
-  assign o_stream       = stream_out_r;
   assign o_stream_final = final_vector;
   assign o_stream_error = stream_error;
 
@@ -653,9 +512,8 @@ module sal_tracker_table
     b_pick_port     = '0;
     b_pick_response = '0;
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      b_pick_port = b_pick_port | (info[entry].port & {PORT_WIDTH{pick_grant[PICK_B][entry]}});
-      b_pick_response = b_pick_response |
-          (entry_b[entry] & {$bits(sal_b_t) {pick_grant[PICK_B][entry]}});
+      b_pick_port = b_pick_port | (info[entry].port & {PORT_WIDTH{b_grant[entry]}});
+      b_pick_response = b_pick_response | (entry_b[entry] & {$bits(sal_b_t) {b_grant[entry]}});
     end
   end
 
@@ -711,316 +569,139 @@ module sal_tracker_table
   // Error reports
   // ==========================================================================
 
-  // Snoop, memory read and waited-write errors are logged with the line and
-  // opcode of the tracker, one per cycle. They are counted beside stray
-  // acknowledges, which take the log first.
-  logic              [NUM_TRACKERS-1:0]                        error_report;
-  sal_error_kind_e   [NUM_TRACKERS-1:0]                        error_kind;
-  logic              [NUM_TRACKERS-1:0][       PORT_WIDTH-1:0] error_port;
-  logic              [NUM_TRACKERS-1:0][SNOOP_ERROR_WIDTH-1:0] error_count;
-  sal_snoop_errors_t                                           tracker_error_count;
-  logic              [NUM_TRACKERS-1:0]                        report_lowest;
-  logic              [NUM_TRACKERS-1:0]                        report_grant;
-  logic                                                        report_take;
-  sal_error_t                                                  tracker_error;
+  logic            [NUM_TRACKERS-1:0]                        error_report;
+  sal_error_kind_e [NUM_TRACKERS-1:0]                        error_kind;
+  logic            [NUM_TRACKERS-1:0][       PORT_WIDTH-1:0] error_port;
+  logic            [NUM_TRACKERS-1:0][SNOOP_ERROR_WIDTH-1:0] error_count;
+  logic            [NUM_TRACKERS-1:0]                        report_grant;
 
-  assign report_lowest = error_report & (~error_report + 1'b1);
-
-  assign report_take   = error_report != '0;
-  assign report_grant  = report_take ? report_lowest : '0;
-
-  always_comb begin
-    logic [$bits(sal_error_kind_e)-1:0] kind;
-    logic [    $bits(sal_opcode_e)-1:0] opcode;
-    logic [        LINE_ADDR_WIDTH-1:0] line;
-
-    kind                = '0;
-    tracker_error.port  = '0;
-    tracker_error_count = '0;
-    opcode              = '0;
-    line                = '0;
-    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      kind = kind | (error_kind[entry] & {$bits(sal_error_kind_e) {report_lowest[entry]}});
-      tracker_error.port = tracker_error.port |
-                           (error_port[entry] & {PORT_WIDTH{report_lowest[entry]}});
-      tracker_error_count = tracker_error_count |
-                            (error_count[entry] & {SNOOP_ERROR_WIDTH{report_lowest[entry]}});
-      opcode = opcode | (info[entry].opcode & {$bits(sal_opcode_e) {report_lowest[entry]}});
-      line = line | (info[entry].line & {LINE_ADDR_WIDTH{report_lowest[entry]}});
-    end
-    tracker_error.kind   = sal_error_kind_e'(kind);
-    tracker_error.opcode = sal_opcode_e'(opcode);
-    tracker_error.addr   = {line, LINE_OFFSET_WIDTH'(0)};
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_error_valid <= 1'b0;
-      o_error_count <= '0;
-    end else begin
-      o_error_valid <= ack_error_valid || report_take;
-      o_error_count <= ack_error_count +
-          (report_take ? ERROR_COUNT_WIDTH'(tracker_error_count) : '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ack_error_valid) begin
-      o_error <= ack_error;
-    end else if (report_take) begin
-      o_error <= tracker_error;
-    end
-  end
+  sal_tracker_error #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_error (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_report         (error_report),
+      .i_kind           (error_kind),
+      .i_port           (error_port),
+      .i_count          (error_count),
+      .i_info           (info),
+      .o_report_grant   (report_grant),
+      .i_ack_error_valid(ack_error_valid),
+      .i_ack_error_count(ack_error_count),
+      .i_ack_error      (ack_error),
+      .o_error_valid    (o_error_valid),
+      .o_error_count    (o_error_count),
+      .o_error          (o_error)
+  );
 
   // ==========================================================================
   // Trackers
   // ==========================================================================
 
+  logic filter_busy_at_admit;
+
+  assign filter_busy_at_admit = speculative_accept[admit_bank];
+
   for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_entry
-    localparam logic [TRACKER_WIDTH-1:0] SELF = TRACKER_WIDTH'(entry);
+    logic [NUM_BANKS-1:0] filter_grant_entry;
+    logic [NUM_BANKS-1:0] mem_grant_entry;
 
-    logic                                   allocate_admit;
-    logic                                   allocate_victim;
-    sal_tracker_info_t                      allocate_info;
-    logic                                   lose_tail_entry;
-    logic                                   lose_id_tail;
-    logic                                   place_self;
-    logic                                   place_head;
-    logic                                   place_tail;
-    logic              [ TRACKER_WIDTH-1:0] place_prev;
-    logic                                   demote_entry;
-    logic                                   relink_entry;
-    logic              [ TRACKER_WIDTH-1:0] new_prev;
-    logic                                   filter_pick_entry;
-    logic                                   filter_accept_entry;
-    logic                                   filter_cancel_entry;
-    logic                                   filter_response_entry;
-    sal_sf_response_t                       filter_response_data;
-    logic                                   fast_snoop_entry;
-    logic                                   fast_read_entry;
-    logic                                   clear_done_entry;
-    logic                                   snoop_pick_entry;
-    logic                                   snoop_issue_entry;
-    logic                                   snoop_done_entry;
-    logic                                   mem_pick_entry;
-    logic                                   mem_issue_entry;
-    logic                                   mem_read_done_entry;
-    logic                                   mem_write_posted_entry;
-    logic                                   mem_write_done_entry;
-    logic                                   mem_error_entry;
-    logic                                   w_done_entry;
-    logic                                   stream_pick_entry;
-    logic                                   stream_issue_entry;
-    logic                                   read_last_entry;
-    logic                                   b_pick_entry;
-    logic                                   b_sent_entry;
-    logic                                   ack_entry;
-    logic              [SEQUENCE_WIDTH-1:0] ack_sequence;
-
-    // Allocation
     always_comb begin
-      logic [NUM_BANKS-1:0] victim_select;
-
-      allocate_admit = admit_fire && o_admit_tracker == SELF;
-      allocate_info  = admit_info & {$bits(sal_tracker_info_t) {allocate_admit}};
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        victim_select[bank] = i_victim_valid[bank] && victim_tracker[bank] == SELF;
-        allocate_info = allocate_info |
-            (victim_info[bank] & {$bits(sal_tracker_info_t) {victim_select[bank]}});
-      end
-      allocate_victim = victim_select != '0;
-    end
-
-    assign allocate[entry] = allocate_admit || allocate_victim;
-
-    // Links
-    always_comb begin
-      lose_tail_entry = admit_fire && admit_prev_valid && admit_prev == SELF;
-      lose_id_tail    = admit_fire && admit_id_pred_valid && admit_id_pred == SELF;
-      place_self      = placed != '0 && placed_tracker == SELF;
-      place_head      = placed_head;
-      place_tail      = placed_tail;
-      place_prev      = placed_prev;
-      demote_entry    = demote && head_tracker == SELF;
-      relink_entry    = relink && relink_tracker == SELF;
-      new_prev        = placed_tracker;
-      if (lose_tail && head_tracker == SELF) begin
-        lose_tail_entry = 1'b1;
+        filter_grant_entry[bank] = filter_grant[bank][entry];
+        mem_grant_entry[bank]    = mem_grant[bank][entry];
       end
     end
 
-    // Filter, snoop and memory events
-    always_comb begin
-      filter_pick_entry      = 1'b0;
-      filter_accept_entry    = 1'b0;
-      filter_cancel_entry    = 1'b0;
-      filter_response_entry  = 1'b0;
-      filter_response_data   = i_sf_response[0];
-      fast_snoop_entry       = 1'b0;
-      fast_read_entry        = 1'b0;
-      mem_pick_entry         = 1'b0;
-      mem_issue_entry        = 1'b0;
-      mem_read_done_entry    = 1'b0;
-      mem_write_posted_entry = 1'b0;
-      mem_write_done_entry   = 1'b0;
-      mem_error_entry        = 1'b0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (filter_load[bank] && pick_grant[PICK_FILTER+bank][entry]) begin
-          filter_pick_entry = 1'b1;
-        end
-        if (filter_scheduled_accept[bank] && filter_tracker[bank] == SELF) begin
-          filter_accept_entry = 1'b1;
-        end
-        if (filter_cancel_event[bank] && cancel_tracker[bank] == SELF) begin
-          filter_cancel_entry = 1'b1;
-        end
-        if (i_sf_response_valid[bank] && i_sf_response[bank].tracker == SELF) begin
-          filter_response_entry = 1'b1;
-          filter_response_data  = i_sf_response[bank];
-          fast_snoop_entry      = fast_job_take[bank];
-          fast_read_entry       = fast_read_take[bank];
-        end
-        if (mem_load[bank] && pick_grant[PICK_MEM+bank][entry]) begin
-          mem_pick_entry = 1'b1;
-        end
-        if (mem_scheduled_accept[bank] && mem_tracker[bank] == SELF) begin
-          mem_issue_entry = 1'b1;
-        end
-        if (i_mem_read_done_valid[bank] && i_mem_read_done[bank].tracker == SELF) begin
-          mem_read_done_entry = 1'b1;
-          mem_error_entry     = mem_error_entry || i_mem_read_done[bank].error;
-        end
-        if (i_mem_write_posted_valid[bank] && i_mem_write_posted[bank].tracker == SELF) begin
-          mem_write_posted_entry = 1'b1;
-        end
-        if (i_mem_write_done_valid[bank] && i_mem_write_done[bank].tracker == SELF) begin
-          mem_write_done_entry = 1'b1;
-          mem_error_entry      = mem_error_entry || i_mem_write_done[bank].error;
-        end
-      end
-    end
-
-    assign clear_done_entry   = victim_clear && clear_index == SELF;
-    assign snoop_pick_entry   = snoop_load && pick_grant[PICK_SNOOP][entry];
-    assign snoop_issue_entry  = snoop_scheduled_accept && snoop_tracker == SELF;
-    assign snoop_done_entry   = i_snoop_done_valid && i_snoop_done.tracker == SELF;
-    assign stream_pick_entry  = stream_load && pick_grant[PICK_STREAM][entry];
-    assign stream_issue_entry = stream_accept && stream_out_r.tracker == SELF;
-    assign b_pick_entry       = pick_grant[PICK_B][entry] && b_pick_taken;
-
-    // Port and cluster events
-    always_comb begin
-      w_done_entry    = 1'b0;
-      read_last_entry = 1'b0;
-      b_sent_entry    = 1'b0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (i_write_done_valid[port] && i_write_done_tracker[port] == SELF) begin
-          w_done_entry = 1'b1;
-        end
-        if (i_read_done_valid[port] && i_read_done[port].from_tracker &&
-            i_read_done[port].tracker == SELF) begin
-          read_last_entry = 1'b1;
-        end
-        if (b_sent[port] && b_sent_tracker[port] == SELF) begin
-          b_sent_entry = 1'b1;
-        end
-      end
-    end
-
-    // Own cluster and channel of the acknowledge order
-    always_comb begin
-      logic [SEQUENCE_WIDTH-1:0] read_tail;
-      logic [SEQUENCE_WIDTH-1:0] write_tail;
-      logic [SEQUENCE_WIDTH-1:0] read_head;
-      logic [SEQUENCE_WIDTH-1:0] write_head;
-      logic                      read_ack;
-      logic                      write_ack;
-
-      read_tail  = '0;
-      write_tail = '0;
-      read_head  = '0;
-      write_head = '0;
-      read_ack   = 1'b0;
-      write_ack  = 1'b0;
-      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-        read_tail  = read_tail | (rack_tail[cluster] & {SEQUENCE_WIDTH{port_select[entry][cluster]}});
-        write_tail = write_tail | (wack_tail[cluster] & {SEQUENCE_WIDTH{port_select[entry][cluster]}});
-        read_head  = read_head | (rack_head[cluster] & {SEQUENCE_WIDTH{port_select[entry][cluster]}});
-        write_head = write_head | (wack_head[cluster] & {SEQUENCE_WIDTH{port_select[entry][cluster]}});
-        read_ack = read_ack || (rack[cluster] && port_select[entry][cluster]);
-        write_ack = write_ack || (wack[cluster] && port_select[entry][cluster]);
-      end
-      ack_sequence = info[entry].is_write ? write_tail : read_tail;
-      ack_entry    = ack_wait[entry] && (info[entry].is_write ? write_ack : read_ack) &&
-                     ack_order[entry] == (info[entry].is_write ? write_head : read_head);
-    end
-
-    assign started_now[entry] = view[entry].started || snoop_issue_entry || mem_issue_entry;
-
-    sal_tracker_entry #(
+    sal_tracker_slot #(
         .NUM_CLUSTERS(NUM_CLUSTERS),
+        .NUM_PORTS   (NUM_PORTS),
         .NUM_TRACKERS(NUM_TRACKERS),
         .INDEX       (entry)
-    ) u_entry (
+    ) u_slot (
         .i_clk                   (i_clk),
         .i_rst_n                 (i_rst_n),
-        .i_allocate              (allocate[entry]),
-        .i_allocate_info         (allocate_info),
-        .i_allocate_victim       (allocate_victim),
-        .i_allocate_failed       (!allocate_victim && admit_failed),
-        .i_allocate_head         (!allocate_victim && admit_head),
-        .i_allocate_prev         (admit_prev),
-        .i_allocate_id_pred_valid(!allocate_victim && admit_id_pred_valid),
-        .i_allocate_id_pred      (admit_id_pred[INDEX_WIDTH-1:0]),
-        .i_allocate_filter_busy  (allocate_admit && speculative_accept[admit_bank]),
-        .i_lose_tail             (lose_tail_entry),
-        .i_lose_id_tail          (lose_id_tail),
-        .i_place_self            (place_self),
-        .i_place_head            (place_head),
-        .i_place_tail            (place_tail),
-        .i_place_prev            (place_prev),
-        .i_demote                (demote_entry),
-        .i_relink                (relink_entry),
-        .i_new_prev              (new_prev),
+        .i_admit_fire            (admit_fire),
+        .i_admit_tracker         (o_admit_tracker),
+        .i_admit_info            (admit_info),
+        .i_admit_failed          (admit_failed),
+        .i_admit_head            (admit_head),
+        .i_admit_prev_valid      (admit_prev_valid),
+        .i_admit_prev            (admit_prev),
+        .i_admit_id_pred_valid   (admit_id_pred_valid),
+        .i_admit_id_pred         (admit_id_pred),
+        .i_admit_filter_busy     (filter_busy_at_admit),
+        .i_victim_valid          (i_victim_valid),
+        .i_victim_tracker        (victim_tracker),
+        .i_victim_info           (victim_info),
+        .o_allocate              (allocate[entry]),
+        .i_placed                (placed != '0),
+        .i_placed_tracker        (placed_tracker),
+        .i_placed_head           (placed_head),
+        .i_placed_tail           (placed_tail),
+        .i_placed_prev           (placed_prev),
+        .i_demote                (demote),
+        .i_relink                (relink),
+        .i_relink_tracker        (relink_tracker),
+        .i_lose_tail             (lose_tail),
+        .i_head_tracker          (head_tracker),
         .i_release_vector        (release_vector),
         .i_started_vector        (started_vector),
         .i_issued_vector         (issued_vector),
-        .i_filter_pick           (filter_pick_entry),
-        .i_filter_accept         (filter_accept_entry),
-        .i_filter_cancel         (filter_cancel_entry),
-        .i_filter_response       (filter_response_entry),
-        .i_filter_response_data  (filter_response_data),
+        .i_filter_load           (filter_load),
+        .i_filter_grant          (filter_grant_entry),
+        .i_filter_accept         (filter_scheduled_accept),
+        .i_filter_tracker        (filter_tracker),
+        .i_filter_cancel         (filter_cancel_event),
+        .i_cancel_tracker        (cancel_tracker),
+        .i_sf_response_valid     (i_sf_response_valid),
+        .i_sf_response           (i_sf_response),
+        .i_fast_snoop            (fast_job_take),
+        .i_fast_read             (fast_read_take),
         .i_claim_budget          (claim_budget),
-        .i_fast_snoop            (fast_snoop_entry),
-        .i_fast_read             (fast_read_entry),
-        .i_clear_done            (clear_done_entry),
-        .i_snoop_pick            (snoop_pick_entry),
-        .i_snoop_issue           (snoop_issue_entry),
-        .i_snoop_done            (snoop_done_entry),
-        .i_snoop_data_seen       (i_snoop_done.data_seen),
-        .i_snoop_pass_dirty      (i_snoop_done.pass_dirty_seen),
-        .i_snoop_dirty_dropped   (i_snoop_done.dirty_dropped),
-        .i_snoop_error_count     (i_snoop_done.error_count),
-        .i_snoop_error_cluster   (i_snoop_done.error_cluster),
+        .i_victim_clear          (victim_clear),
+        .i_clear_index           (clear_index),
+        .i_snoop_load            (snoop_load),
+        .i_snoop_grant           (snoop_grant[entry]),
+        .i_snoop_accept          (snoop_scheduled_accept),
+        .i_snoop_tracker         (snoop_tracker),
+        .i_snoop_done_valid      (i_snoop_done_valid),
+        .i_snoop_done            (i_snoop_done),
         .i_snoop_data_pending    (i_snoop_data_pending[entry]),
-        .i_mem_pick              (mem_pick_entry),
-        .i_mem_issue             (mem_issue_entry),
-        .i_mem_read_done         (mem_read_done_entry),
-        .i_mem_write_posted      (mem_write_posted_entry),
-        .i_mem_write_done        (mem_write_done_entry),
-        .i_mem_error             (mem_error_entry),
-        .i_w_done                (w_done_entry),
+        .i_mem_load              (mem_load),
+        .i_mem_grant             (mem_grant_entry),
+        .i_mem_accept            (mem_scheduled_accept),
+        .i_mem_tracker           (mem_tracker),
+        .i_mem_read_done_valid   (i_mem_read_done_valid),
+        .i_mem_read_done         (i_mem_read_done),
+        .i_mem_write_done_valid  (i_mem_write_done_valid),
+        .i_mem_write_done        (i_mem_write_done),
+        .i_mem_write_posted_valid(i_mem_write_posted_valid),
+        .i_mem_write_posted      (i_mem_write_posted),
+        .i_stream_load           (stream_load),
+        .i_stream_grant          (stream_grant[entry]),
+        .i_stream_accept         (stream_accept),
+        .i_stream_tracker        (o_stream.tracker),
+        .i_b_pick                (b_grant[entry] && b_pick_taken),
+        .i_write_done_valid      (i_write_done_valid),
+        .i_write_done_tracker    (i_write_done_tracker),
+        .i_read_done_valid       (i_read_done_valid),
+        .i_read_done             (i_read_done),
+        .i_b_sent                (b_sent),
+        .i_b_sent_tracker        (b_sent_tracker),
+        .i_port_select           (port_select[entry]),
+        .i_rack                  (rack),
+        .i_rack_head             (rack_head),
+        .i_rack_tail             (rack_tail),
+        .i_wack                  (wack),
+        .i_wack_head             (wack_head),
+        .i_wack_tail             (wack_tail),
         .i_error_reported        (report_grant[entry]),
-        .i_stream_pick           (stream_pick_entry),
-        .i_stream_issue          (stream_issue_entry),
-        .i_read_last             (read_last_entry),
-        .i_b_pick                (b_pick_entry),
-        .i_b_sent                (b_sent_entry),
-        .i_ack                   (ack_entry),
-        .i_ack_sequence          (ack_sequence),
         .o_view                  (view[entry]),
         .o_info                  (info[entry]),
         .o_prev                  (prev[entry]),
+        .o_started_now           (started_now[entry]),
         .o_filter_ready          (filter_ready[entry]),
         .o_snoop_ready           (snoop_ready[entry]),
         .o_mem_ready             (mem_ready[entry]),
@@ -1035,8 +716,6 @@ module sal_tracker_table
         .o_free                  (free_vector[entry]),
         .o_claim_next            (claim_next[entry]),
         .o_final                 (final_vector[entry]),
-        .o_ack_wait              (ack_wait[entry]),
-        .o_ack_sequence          (ack_order[entry]),
         .o_stream_error          (stream_error[entry]),
         .o_error_report          (error_report[entry]),
         .o_error_kind            (error_kind[entry]),
@@ -1074,17 +753,6 @@ module sal_tracker_table
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (2 * NUM_CLUSTERS + 2 ** SNOOP_ERROR_WIDTH - 1 < 2 ** ERROR_COUNT_WIDTH)
-    else $fatal(1, "sal_tracker_table: error count too narrow");
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_stream_valid && !i_stream_ready |=> o_stream_valid && $stable(
-      o_stream
-  ))
-  else $error("sal_tracker_table: stream changed before it was taken");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stream_valid |-> i_stream_ready)
   else $error("sal_tracker_table: stream waits on a full port");
 

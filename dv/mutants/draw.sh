@@ -26,8 +26,9 @@ readonly LINES=dv/mutants/lines.awk
 
 declare -A UNIT_FILES=(
   [sal_ingress]="rtl/sal_ingress.sv"
-  [sal_tracker_table]="rtl/sal_tracker_table.sv rtl/sal_tracker_entry.sv rtl/sal_tracker_alloc.sv
-    rtl/sal_tracker_place.sv rtl/sal_tracker_pick.sv rtl/sal_tracker_issue.sv rtl/sal_tracker_ack.sv"
+  [sal_tracker_table]="rtl/sal_tracker_table.sv rtl/sal_tracker_slot.sv rtl/sal_tracker_entry.sv
+    rtl/sal_tracker_alloc.sv rtl/sal_tracker_place.sv rtl/sal_tracker_pick.sv rtl/sal_tracker_sched.sv
+    rtl/sal_tracker_issue.sv rtl/sal_tracker_ack.sv rtl/sal_tracker_buffer.sv rtl/sal_tracker_error.sv"
   [sal_snoop_filter]="rtl/sal_snoop_filter.sv rtl/sal_snoop_filter_bank.sv"
   [sal_snoop_engine]="rtl/sal_snoop_engine.sv"
   [sal_data_buffer]="rtl/sal_data_buffer.sv rtl/sal_data_r_stream.sv"
