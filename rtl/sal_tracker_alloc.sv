@@ -330,12 +330,16 @@ module sal_tracker_alloc
   // R6 holds
   // ==========================================================================
 
-  // A refused request is woken when the tracker that filled its port's share
-  // of the line releases it. Waking on any release of the port would let it
-  // retry and take the admission slot again for nothing. The wake leaves
-  // through a register because a release depends on inputs of this cycle.
-  logic [NUM_PORTS-1:0]                    hold_valid_r;
-  logic [NUM_PORTS-1:0][TRACKER_WIDTH-1:0] hold_tracker_r;
+  // A refused request is woken when the first of the trackers that filled its
+  // port's share of the line releases it. Waking on any release of the port
+  // would let it retry and take the admission slot again for nothing. The
+  // wake leaves through a register because a release depends on inputs of
+  // this cycle.
+  localparam int NUM_IO_PORTS = NUM_PORTS - NUM_CLUSTERS;
+
+  logic [   NUM_PORTS-1:0]                   hold_valid_r;
+  logic [   NUM_PORTS-1:0][NUM_TRACKERS-1:0] hold_trackers;
+  logic [NUM_IO_PORTS-1:0][NUM_TRACKERS-1:0] io_hold_trackers_r;
   logic [NUM_PORTS-1:0]                    wake;
   logic [NUM_PORTS-1:0]                    wake_r;
   logic                                    refuse;
@@ -344,9 +348,17 @@ module sal_tracker_alloc
   assign refuse      = i_admit_valid && line_full;
   assign refuse_wake = (port_line_match & i_release) != '0;
 
+  // Only I/O ports are refused, so only they keep the trackers they wait for
+  always_comb begin
+    hold_trackers = '0;
+    for (int io = 0; io < NUM_IO_PORTS; io++) begin
+      hold_trackers[NUM_CLUSTERS+io] = io_hold_trackers_r[io];
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      wake[port] = hold_valid_r[port] && i_release[hold_tracker_r[port][INDEX_WIDTH-1:0]];
+      wake[port] = hold_valid_r[port] && (hold_trackers[port] & i_release) != '0;
       if (refuse && refuse_wake && i_admit_port == PORT_WIDTH'(port)) begin
         wake[port] = 1'b1;
       end
@@ -372,9 +384,9 @@ module sal_tracker_alloc
   assign o_port_release = wake_r;
 
   always_ff @(posedge i_clk) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (refuse && i_admit_port == PORT_WIDTH'(port)) begin
-        hold_tracker_r[port] <= encode(lowest(port_line_match));
+    for (int io = 0; io < NUM_IO_PORTS; io++) begin
+      if (refuse && i_admit_port == PORT_WIDTH'(NUM_CLUSTERS + io)) begin
+        io_hold_trackers_r[io] <= port_line_match;
       end
     end
   end
@@ -403,9 +415,16 @@ module sal_tracker_alloc
   else $error("sal_tracker_alloc: writeback count disagrees with trackers");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_hold_check
+    logic [NUM_TRACKERS-1:0] queued;
+
+    always_comb begin
+      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
+        queued[entry] = i_view[entry].valid && i_view[entry].in_queue;
+      end
+    end
+
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_valid_r[port] |-> i_view[hold_tracker_r[port][INDEX_WIDTH-1:0]].valid &&
-                             i_view[hold_tracker_r[port][INDEX_WIDTH-1:0]].in_queue)
+      hold_valid_r[port] |-> hold_trackers[port] != '0 && (hold_trackers[port] & ~queued) == '0)
     else $error("sal_tracker_alloc: port %0d held by a tracker that left its line", port);
   end
 
