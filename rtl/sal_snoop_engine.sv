@@ -95,11 +95,14 @@ module sal_snoop_engine
   logic       [ NUM_CLUSTERS-1:0] queue_room_1;
   logic       [ NUM_CLUSTERS-1:0] queue_room_2;
   logic       [ NUM_CLUSTERS-1:0] queue_room_3;
+  logic       [ NUM_CLUSTERS-1:0] queue_room_1_nxt;
+  logic       [ NUM_CLUSTERS-1:0] queue_room_2_nxt;
   logic       [  DVM_SLOT_BITS:0] dvm_count_r;
   logic                           dvm_slot_free;
   logic                           dvm_wait_r;
   logic       [ NUM_CLUSTERS-1:0] dvm_wait_targets_r;
-  logic       [ NUM_CLUSTERS-1:0] dvm_hold;
+  logic       [  DVM_SLOT_BITS:0] dvm_count_nxt;
+  logic       [ NUM_CLUSTERS-1:0] dvm_hold_nxt;
   logic                           job_accept;
   logic                           dvm_accept;
   logic       [ NUM_CLUSTERS-1:0] job_targets;
@@ -114,12 +117,6 @@ module sal_snoop_engine
       running_r <= 1'b1;
     end
   end
-
-  // Line jobs are never refused, so room is given from registers. A job from
-  // a filter response is offered at once and needs one slot, and a job picked
-  // into the table's output register is offered a cycle later and needs two.
-  assign o_job_room   = {NUM_CLUSTERS{running_r}} & queue_room_1 & ~dvm_hold;
-  assign o_job_room_2 = {NUM_CLUSTERS{running_r}} & queue_room_2 & ~dvm_hold;
 
   // DVM job wait
   always_ff @(posedge i_clk) begin
@@ -137,7 +134,6 @@ module sal_snoop_engine
   // already loaded joins those queues ahead of it. A DVM job on its first
   // cycle needs room for itself and two line jobs in every queue.
   assign dvm_slot_free = 32'(dvm_count_r) < DVM_SLOTS;
-  assign dvm_hold = {NUM_CLUSTERS{dvm_wait_r && dvm_slot_free}} & dvm_wait_targets_r;
 
   assign o_dvm_job_ready = running_r && dvm_slot_free &&
                            (dvm_wait_r ? (dvm_wait_targets_r & ~queue_room_2) == '0 :
@@ -197,10 +193,11 @@ module sal_snoop_engine
     // Job queue, two pushes per cycle
     // ------------------------------------------------------------------------
 
-    job_entry_t                        queue_r        [QUEUE_DEPTH];
+    job_entry_t                        queue_r         [QUEUE_DEPTH];
     logic       [      QUEUE_BITS-1:0] queue_read_r;
     logic       [      QUEUE_BITS-1:0] queue_write_r;
     logic       [QUEUE_COUNT_BITS-1:0] queue_count_r;
+    logic       [QUEUE_COUNT_BITS-1:0] queue_count_nxt;
     logic                              queue_empty;
     logic                              line_push;
     logic                              dvm_push;
@@ -213,6 +210,7 @@ module sal_snoop_engine
     job_entry_t                        ac_entry_r;
     logic       [     FLIGHT_BITS-1:0] flight_count_r;
     logic                              ac_free;
+    logic                              slot_free;
     logic                              load;
     job_entry_t                        load_entry;
     logic                              ac_handshake;
@@ -220,12 +218,14 @@ module sal_snoop_engine
     logic                              cd_last_pop;
 
     assign queue_empty = queue_count_r == '0;
-    assign line_push = job_accept && job_targets[cluster];
-    assign dvm_push = dvm_accept && i_dvm_job.targets[cluster];
+    assign line_push   = job_accept && job_targets[cluster];
+    assign dvm_push    = dvm_accept && i_dvm_job.targets[cluster];
 
-    assign ac_free = !ac_valid_r || i_ac_ready[cluster];
-    assign load        = ac_free && flight_count_r < FLIGHT_LIMIT &&
-                         (!queue_empty || line_push || dvm_push);
+    // A snoop that ends in this cycle gives its slot straight to the next
+    // load, so the cluster is one AC short for a single cycle per snoop
+    assign ac_free     = !ac_valid_r || i_ac_ready[cluster];
+    assign slot_free   = flight_count_r < FLIGHT_LIMIT || answered || cd_last_pop;
+    assign load        = ac_free && slot_free && (!queue_empty || line_push || dvm_push);
 
     // An empty queue lets a new job go straight to the AC register
     always_comb begin
@@ -244,6 +244,9 @@ module sal_snoop_engine
       end
     end
 
+    assign queue_count_nxt = queue_count_r + QUEUE_COUNT_BITS'(push_line) +
+                             QUEUE_COUNT_BITS'(push_dvm) - QUEUE_COUNT_BITS'(pop);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         queue_read_r  <= '0;
@@ -251,9 +254,8 @@ module sal_snoop_engine
         queue_count_r <= '0;
       end else begin
         queue_write_r <= queue_write_r + QUEUE_BITS'(push_line) + QUEUE_BITS'(push_dvm);
-        queue_read_r <= queue_read_r + QUEUE_BITS'(pop);
-        queue_count_r <= queue_count_r + QUEUE_COUNT_BITS'(push_line) +
-                         QUEUE_COUNT_BITS'(push_dvm) - QUEUE_COUNT_BITS'(pop);
+        queue_read_r  <= queue_read_r + QUEUE_BITS'(pop);
+        queue_count_r <= queue_count_nxt;
       end
     end
 
@@ -269,6 +271,9 @@ module sal_snoop_engine
     assign queue_room_1[cluster] = queue_count_r != QUEUE_FULL;
     assign queue_room_2[cluster] = queue_count_r <= QUEUE_ROOM_2;
     assign queue_room_3[cluster] = queue_count_r <= QUEUE_ROOM_3;
+
+    assign queue_room_1_nxt[cluster] = queue_count_nxt != QUEUE_FULL;
+    assign queue_room_2_nxt[cluster] = queue_count_nxt <= QUEUE_ROOM_2;
 
     // ------------------------------------------------------------------------
     // AC output
@@ -341,10 +346,16 @@ module sal_snoop_engine
 
     data_entry_t                   data_push_entry;
     logic                          data_push;
-    logic                          data_ready;
-    logic                          data_valid;
-    data_entry_t                   data_head;
+    logic                          data_valid_r;
+    data_entry_t                   data_head_r;
+    logic        [ BEAT_WIDTH-1:0] data_beat_r;
     logic        [FLIGHT_BITS-1:0] data_count;
+    logic                          head_free;
+    logic                          waiting_push;
+    logic                          waiting_ready;
+    logic                          waiting_valid;
+    data_entry_t                   waiting_head;
+    logic        [FLIGHT_BITS-1:0] waiting_count;
 
     assign data_push                  = response_valid[cluster] && i_cr[cluster].resp.data_transfer;
     assign data_push_entry.is_dvm     = flight_head.is_dvm;
@@ -375,9 +386,15 @@ module sal_snoop_engine
     );
 
     assign o_cd_ready[cluster] = cd_buffer_ready && enable_r;
-    assign cd_matched = cd_valid && data_valid;
-    assign cd_pop = cd_valid && (!data_valid || !data_head.write || i_data_ready[cluster]);
+    assign cd_matched = cd_valid && data_valid_r;
+    assign cd_pop = cd_valid && (!data_valid_r || !data_head_r.write || i_data_ready[cluster]);
     assign cd_last_pop = cd_matched && cd_pop && cd_beat.last;
+
+    // The head of the CD order sits in its own register, with the beat it
+    // expects next, so that snoop data leaves this unit from flops. An empty
+    // head is loaded straight from the CR, which keeps the forwarding latency.
+    assign head_free = !data_valid_r || cd_last_pop;
+    assign waiting_push = data_push && !(head_free && !waiting_valid);
 
     sal_fifo #(
         .T    (data_entry_t),
@@ -385,36 +402,47 @@ module sal_snoop_engine
     ) u_data_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(data_push),
-        .o_ready(data_ready),
+        .i_valid(waiting_push),
+        .o_ready(waiting_ready),
         .i_data (data_push_entry),
-        .o_valid(data_valid),
-        .i_ready(cd_last_pop),
-        .o_data (data_head),
-        .o_count(data_count)
+        .o_valid(waiting_valid),
+        .i_ready(head_free),
+        .o_data (waiting_head),
+        .o_count(waiting_count)
     );
-
-    // Wrapped beat index
-    logic [BEAT_WIDTH-1:0] beat_count_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        beat_count_r <= '0;
-      end else if (cd_matched && cd_pop) begin
-        beat_count_r <= cd_beat.last ? '0 : beat_count_r + 1'b1;
+        data_valid_r <= 1'b0;
+      end else if (head_free) begin
+        data_valid_r <= waiting_valid || data_push;
       end
     end
 
-    assign o_data_valid[cluster]      = cd_matched && data_head.write;
-    assign o_data[cluster].tracker    = data_head.id;
-    assign o_data[cluster].beat       = data_head.first_beat + beat_count_r;
+    always_ff @(posedge i_clk) begin
+      if (head_free && waiting_valid) begin
+        data_head_r <= waiting_head;
+        data_beat_r <= waiting_head.first_beat;
+      end else if (head_free && data_push) begin
+        data_head_r <= data_push_entry;
+        data_beat_r <= data_push_entry.first_beat;
+      end else if (cd_matched && cd_pop) begin
+        data_beat_r <= data_beat_r + 1'b1;
+      end
+    end
+
+    assign data_count                 = waiting_count + FLIGHT_BITS'(data_valid_r);
+
+    assign o_data_valid[cluster]      = cd_matched && data_head_r.write;
+    assign o_data[cluster].tracker    = data_head_r.id;
+    assign o_data[cluster].beat       = data_beat_r;
     assign o_data[cluster].data       = cd_beat.data;
-    assign o_data[cluster].pass_dirty = data_head.pass_dirty;
-    assign o_data[cluster].error      = data_head.error;
+    assign o_data[cluster].pass_dirty = data_head_r.pass_dirty;
+    assign o_data[cluster].error      = data_head_r.error;
     assign o_data[cluster].last       = cd_beat.last;
 
     assign data_done_valid[cluster]   = cd_last_pop;
-    assign data_done_entry[cluster]   = data_head;
+    assign data_done_entry[cluster]   = data_head_r;
 
     // One log entry per unexpected CD burst
     logic dropping_r;
@@ -422,12 +450,12 @@ module sal_snoop_engine
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         dropping_r <= 1'b0;
-      end else if (cd_valid && !data_valid) begin
+      end else if (cd_valid && !data_valid_r) begin
         dropping_r <= !cd_beat.last;
       end
     end
 
-    assign unexpected_cd[cluster] = cd_valid && !data_valid && !dropping_r;
+    assign unexpected_cd[cluster] = cd_valid && !data_valid_r && !dropping_r;
 
     // A snoop is in flight from the AC load until its CR, or its last CD beat
     assign answered = response_valid[cluster] && !i_cr[cluster].resp.data_transfer;
@@ -456,12 +484,19 @@ module sal_snoop_engine
     assert property (@(posedge i_clk) disable iff (!i_rst_n) ac_handshake |-> flight_ready)
     else $error("sal_snoop_engine: in-flight FIFO overflow");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) data_push |-> data_ready)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting_push |-> waiting_ready)
     else $error("sal_snoop_engine: CD match FIFO overflow");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(flight_count_r) == 32'(ac_valid_r) + 32'(flight_count) + 32'(data_count))
     else $error("sal_snoop_engine: in-flight count disagrees with the FIFOs");
+
+    // Snoops handshaken on AC and not yet ended, which bounds what the
+    // cluster holds because a CD beat is counted here until it leaves the
+    // skid buffer
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(flight_count) + 32'(data_count) <= SNOOPS_IN_FLIGHT)
+    else $error("sal_snoop_engine: more snoops outstanding at the cluster than allowed");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= QUEUE_DEPTH)
     else $error("sal_snoop_engine: job queue overflow");
@@ -471,7 +506,8 @@ module sal_snoop_engine
     else $error("sal_snoop_engine: job queue overflow on a double push");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cd_matched && cd_pop |-> cd_beat.last == (beat_count_r == 2'd3))
+      cd_matched && cd_pop |-> cd_beat.last ==
+        (BEAT_WIDTH'(data_beat_r - data_head_r.first_beat) == BEAT_WIDTH'(BEATS_PER_LINE - 1)))
     else $error("sal_snoop_engine: CD burst is not four beats");
 `endif
 
@@ -713,8 +749,7 @@ module sal_snoop_engine
         dvm_valid_r[dvm_head_r] <= 1'b0;
         dvm_head_r              <= dvm_head_r + 1'b1;
       end
-      dvm_count_r <= dvm_count_r + (DVM_SLOT_BITS + 1)'(dvm_accept) -
-                     (DVM_SLOT_BITS + 1)'(dvm_finish);
+      dvm_count_r <= dvm_count_nxt;
     end
   end
 
@@ -740,6 +775,31 @@ module sal_snoop_engine
       o_dvm_complete_cr <= '0;
     end else begin
       o_dvm_complete_cr <= dvm_complete_cr;
+    end
+  end
+
+  // ==========================================================================
+  // Job room
+  // ==========================================================================
+
+  // Line jobs are never refused, so room is given from registers. A job from
+  // a filter response is offered at once and needs one slot, and a job picked
+  // into the table's output register is offered a cycle later and needs two.
+  // Both are registered from the next queue counts and DVM wait, so that they
+  // leave this unit straight from flops.
+  assign dvm_count_nxt = dvm_count_r + (DVM_SLOT_BITS + 1)'(dvm_accept) -
+                         (DVM_SLOT_BITS + 1)'(dvm_finish);
+  assign dvm_hold_nxt = {NUM_CLUSTERS{i_dvm_job_valid && !dvm_accept &&
+                                      32'(dvm_count_nxt) < DVM_SLOTS}} &
+                        i_dvm_job.targets[NUM_CLUSTERS-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_job_room   <= '0;
+      o_job_room_2 <= '0;
+    end else begin
+      o_job_room   <= queue_room_1_nxt & ~dvm_hold_nxt;
+      o_job_room_2 <= queue_room_2_nxt & ~dvm_hold_nxt;
     end
   end
 
@@ -833,6 +893,16 @@ module sal_snoop_engine
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(dvm_count_r) <= DVM_SLOTS)
   else $error("sal_snoop_engine: DVM slots overflow");
+
+  // Registered room against the room of the present counts and DVM wait
+  logic [NUM_CLUSTERS-1:0] dvm_hold;
+
+  assign dvm_hold = {NUM_CLUSTERS{dvm_wait_r && dvm_slot_free}} & dvm_wait_targets_r;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_job_room == ({NUM_CLUSTERS{running_r}} & queue_room_1 & ~dvm_hold) &&
+    o_job_room_2 == ({NUM_CLUSTERS{running_r}} & queue_room_2 & ~dvm_hold))
+  else $error("sal_snoop_engine: job room register disagrees with the queues");
 `endif
 
 endmodule
