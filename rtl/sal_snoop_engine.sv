@@ -221,10 +221,12 @@ module sal_snoop_engine
     assign line_push   = job_accept && job_targets[cluster];
     assign dvm_push    = dvm_accept && i_dvm_job.targets[cluster];
 
-    // A snoop that ends in this cycle gives its slot straight to the next
-    // load, so the cluster is one AC short for a single cycle per snoop
+    // A CR without data gives its slot straight to the next load, so the
+    // cluster is one AC short for a single cycle per snoop. The last CD beat
+    // frees its slot a cycle later, to keep CD READY of the data buffer off
+    // the queue and AC registers.
     assign ac_free     = !ac_valid_r || i_ac_ready[cluster];
-    assign slot_free   = flight_count_r < FLIGHT_LIMIT || answered || cd_last_pop;
+    assign slot_free   = flight_count_r < FLIGHT_LIMIT || answered;
     assign load        = ac_free && slot_free && (!queue_empty || line_push || dvm_push);
 
     // An empty queue lets a new job go straight to the AC register
