@@ -33,16 +33,6 @@ set input_min       [expr {$output_hold - $skew_reserve}]
 set budget_table {
 }
 
-# Snoop data leaves the snoop engine from the CD skid buffer and the flops of
-# the CD match head, and the line data buffer routes it to a bank and an R
-# stream in the same cycle
-lappend budget_table sal_snoop_engine o_data_valid 400 {sal_data_buffer i_snoop_data_valid}
-lappend budget_table sal_snoop_engine o_data       400 {sal_data_buffer i_snoop_data}
-
-# Data pending is one OR of four flops per tracker, and the tracker table
-# releases a port and places a victim with it in the same cycle
-lappend budget_table sal_snoop_engine o_data_pending 300 {sal_tracker_table i_snoop_data_pending}
-
 # ============================================================================
 # Clock
 # ============================================================================
