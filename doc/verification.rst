@@ -754,8 +754,8 @@ that no test reaches, with the feature each belongs to.
 7.1 Miter
 ---------
 
-Three rows of the mutant table (M02, M12 and M30) differ from the design in
-no way that a test can see, so ``dv/mutants/run.sh`` proves them equivalent
+Two rows of the mutant table (M02 and M30) differ from the design in no way
+that a test can see, so ``dv/mutants/run.sh`` proves them equivalent
 instead. Each row has its own SymbiYosys file in ``dv/mutants/``, named after
 the row. It reads the unit twice, once from the mutated copy and once from
 the design, flattens both and joins them on shared inputs with the Yosys
@@ -799,22 +799,14 @@ load of about 15.
        names a port below ``NUM_PORTS``, and a DVM request names a cluster
        (the input checks of ``sal_mbd``)
      - Equivalent, 114 s
-   * - M12
-     - ``sal_data_buffer`` with ``NUM_TRACKERS`` 4, otherwise full size
-     - The sal_mbd stream names a port below ``NUM_PORTS`` while it is valid
-       outside reset (the input check of ``sal_data_buffer``).
-       ``o_mbd_stream_ready`` is compared only while ``i_mbd_stream_valid``
-       is asserted outside reset, because a READY without VALID completes
-       no transfer (section 2.8 of the interface specification)
-     - Equivalent, 698 s
    * - M30
      - ``sal_mem_port`` at full size
      - None
      - Equivalent, 44 s
 
-At full size the M02 proof did not finish within 15 minutes. The M12 proof
-was not tried at full size, where the line RAMs of each copy (64 lines of 64
-bytes) would become flip-flops.
+At full size the M02 proof did not finish within 15 minutes. Row M12, proved
+in the same way on ``sal_data_buffer``, left the table when the line buffer
+no longer had its line.
 
 7.3 Sensitivity
 ---------------
@@ -834,10 +826,6 @@ Table 12 gives the change and the step of the counterexample.
      - A barrier allocation clears ``trackers_r`` instead of setting it, so
        the barrier completes without waiting for its trackers
      - Fails at step 5
-   * - M12
-     - The sal_mbd stream is offered ready when the table stream wins its
-       port
-     - Fails at step 1
    * - M30
      - ``drain_beat_r`` advances by two beats instead of one
      - Fails at step 3

@@ -210,7 +210,7 @@ package sal_progress_dvm_test_pkg;
   localparam line_t OWN_BASE = 34'h0_F300;
   localparam int OWN_WRITES = 4;
   localparam int STREAM_ROUNDS = 4;
-  localparam int POSTED_LATENCY = 150;
+  localparam int POSTED_LATENCY = 250;
   localparam int STREAM_WARMUP = 600;
 
   // DVM Complete during a barrier

@@ -590,11 +590,11 @@ package sal_review4_test_pkg;
   // C0 holds ROOM_LINES lines and answers line snoops after ROOM_ANSWER
   // cycles, and the I/O ports read them, so every snoop slot of C0 is taken.
   // A Sync of C0 alone first shows how soon its snoops reach the others. A
-  // Sync of C2 then waits for room at C0 while a Sync of C0 goes to the
-  // others, and C1 sees the Sync of C0 first. C1 sends each DVM Complete
-  // LATE_COMPLETE cycles after its answer. A Sync may end only after every
-  // target has sent the DVM Complete for its own SNP_DVM_SYNC, which C1
-  // sends for the Sync of C0 first.
+  // Sync of C2 then waits for room at C0, and a Sync of C0 sent after it
+  // waits behind it, because DVM jobs are taken one at a time, so C1 sees
+  // the two in job order. C1 sends each DVM Complete LATE_COMPLETE cycles
+  // after its answer. A Sync may end only after every target has sent the
+  // DVM Complete for its own SNP_DVM_SYNC.
   // The I/O ports read the lines of C0 until every snoop slot of C0 is taken
   task automatic fill_snoop_slots(sal_tb_env env, ref sal_tb_request reads[$]);
     longint start_edge;
@@ -714,9 +714,10 @@ package sal_review4_test_pkg;
                              ));
       end
     end
-    if (passing_at_c1.accept_edge >= passed_at_c1.accept_edge)
-      failures.push_back(
-          "C1 saw the Sync of C2 first, so the Sync of C0 did not pass it and the case was not shown");
+    // The snoop engine takes one DVM job at a time, so the Sync of C0 must
+    // not reach C1 ahead of the older Sync of C2
+    if (passing_at_c1.accept_edge <= passed_at_c1.accept_edge)
+      failures.push_back("C1 saw the Sync of C0 ahead of the older Sync of C2, out of job order");
     foreach (failures[index]) tb_note(failures[index]);
     if (failures.size() != 0)
       tb_fail($sformatf("%0d checks failed, the first: %s", failures.size(), failures[0]));

@@ -68,13 +68,15 @@ The RTL file list is `rtl/sal_home_node.f` and the testbench list is
 | `make model` | Runs the two Murphi models in `model/` (outside CI) |
 | `make synth SIZE=full` or `SIZE=layout` | OpenROAD flow synthesis on ASAP7 at 425 MHz |
 | `make pnr` or `UNIT=<module>` | Layout of each unit at layout size with the OpenROAD flow, checked for routing, DRC and slack at both corners, and the gate-level simulation of the units that have one (outside CI) |
-| `make gate` | Simulates the layout-size netlist of `make synth SIZE=layout` with the platform's cell models: the test gate_mixed in Verilator and the reset check from X in Icarus (outside CI) |
+| `make gate` | Simulates the layout-size netlist of `make synth SIZE=layout` the test gate_mixed in Verilator on the netlist flattened to the cells' Liberty functions, and the reset check from X in Icarus with the platform's cell models (outside CI) |
+| `make budget` | Synthesizes every unit and the block at layout size, times the composed block with the reserve on every crossing between units and writes the connection budgets of `syn/budget_table.tcl` (outside CI) |
 
 The mutant table holds deliberate test bugs, one line each, drawn by
 `dv/mutants/draw.sh` with a fixed random source. A unit gets its share of the
 30 mutants by logic lines, and half of the rows sit on control lines. Every
-unit has been drawn, and the rounding of the shares gives 31 rows (16 control,
-15 data). The memory port's share counts the lines of `sal_mem_queue` with
+unit has been drawn, and the rounding of the shares gave 31 rows (16 control,
+15 data). Row M12 left the table when the line buffer no longer had its line,
+so 30 rows remain. The memory port's share counts the lines of `sal_mem_queue` with
 those of `sal_mem_port`. A later draw only adds rows. The rows that name a
 test share one testbench, built from a copy of `rtl/` in which the statement,
 `if` condition or continuous assignment of each row holds both its original
@@ -86,9 +88,8 @@ the copy builds its own testbench. A row that survives and is neither proved
 nor waived is marked in its reason column as a known issue. It still runs in
 every `make mutants`, is listed below and does not fail the run.
 
-No test can kill M02, M12 or M30. M02 and M30 change a reset value that is
-written before it is read, and M12 differs only for a port number that
-sal_mbd never sends. Each of these rows is proved instead by its own
+No test can kill M02 or M30, which change a reset value that is written
+before it is read. Each of these rows is proved instead by its own
 SymbiYosys file in `dv/mutants/`, which joins the unit and its mutated copy
 in a miter, asserts reset in the first cycle and proves with ABC (scorr,
 then pdr) that every output matches in every cycle. A bounded result counts
@@ -193,44 +194,43 @@ port delay comes from one boundary budget. On each connection the driving
 unit keeps a share of the 2,353 ps period from the clock edge to its output
 port, and the receiving unit keeps the rest, less a reserve, from its input
 port to a flop. The output max delay of the driver plus the input max delay
-of the receiver is then the period plus the reserve. The block's own ports
-are treated as unit ports with the same budget, so a requester, memory or
-APB master outside the block is given the driver's or receiver's share of the
-default split. The table below gives the budget.
+of the receiver is then the period plus the reserve. The table below gives
+the reserve and the default split, which the block's own ports take, so a
+requester, memory or APB master outside the block is given the driver's or
+receiver's share of it.
 
 | Item | Value |
 |---|---|
 | Reserve for the wire between units | 150 ps |
 | Reserve for the skew between the clock trees of two units | 50 ps |
 | Reserve for clock uncertainty | 50 ps |
-| Driver's share, clock edge to output port | 1,050 ps |
-| Receiver's share, input port to flop | 1,053 ps |
-| Output max delay, every unit and block output | 1,303 ps |
-| Input max delay, every unit and block input | 1,300 ps |
+| Default driver's share, clock edge to output port | 1,050 ps |
+| Default receiver's share, input port to flop | 1,053 ps |
+| Output max delay, block outputs | 1,303 ps |
+| Input max delay, block inputs | 1,300 ps |
 | Shortest clock to output that every output must hold (output min delay -60 ps) | 60 ps |
 | Input min delay, every unit and block input | 10 ps |
 
-A receiver's input min delay is the driver's guaranteed 60 ps less the skew
-reserve, so the receiver is hold-fixed for the earliest arrival. The SDC has
-a table for connections whose driver keeps another share, and it sets both
-ends of such a connection from one row. A row is given only to a port that
-is driven from a flop or through a few gates on flops, and the receiver
-spends the time gained on an answer in the same cycle. The table below lists
-the rows.
+Every connection between two units takes its split from a row of
+`syn/budget_table.tcl`, which `make budget` generates. It synthesizes each
+unit as `make pnr` does, places the units under the block's top module, gives
+every net that crosses between units the 250 ps reserve as a delay and times
+the composed block at the WC corner. A port's share is the latest arrival at
+its driving unit's output, every bit of a bus counted at the latest one,
+plus 100 ps for the driver's own layout. Later arrivals feed forward through
+paths that cross a unit from input to output, so the shares are recomputed
+until none changes. The run fails if a composed path misses with the reserve
+on every crossing. A receiver is left with the composed slack less the
+100 ps margin of the connections that reach it.
 
-| Driver | Port | Driver's share | Receivers |
-|---|---|---|---|
-| sal_ingress | `o_admit_valid`, `o_admit` | 150 ps | sal_tracker_table |
-| sal_snoop_filter | `o_response_valid`, `o_response`, `o_victim_valid`, `o_victim` | 150 ps | sal_tracker_table |
-| sal_snoop_filter | `o_request_ready` | 200 ps | sal_tracker_table |
-| sal_snoop_filter | `o_clear_done` | 200 ps | sal_ingress, sal_snoop_engine |
-| sal_snoop_engine | `o_job_room`, `o_job_room_2` | 250 ps | sal_tracker_table |
-| sal_snoop_engine | `o_data_pending` | 200 ps | sal_tracker_table |
-| sal_mem_port | `o_request_ready` | 200 ps | sal_tracker_table |
+Port delays are timed from the clock at a flop of the unit, not at its clock
+port. All units sit on one balanced clock tree, so a delay counted from the
+clock port would turn the whole insertion delay into hold margin to be
+repaired with buffers. A receiver's input min delay is the driver's
+guaranteed 60 ps less the skew reserve, so the receiver is hold-fixed for the
+earliest arrival, and hold is repaired with a margin of 25 ps.
 
-A path from an input port straight to an output port of one unit gets time
-only when its input has a row, and then only what the row leaves after the
-reserve. Every other such path must be registered in the RTL. A unit passes when every net is routed,
+A unit passes when every net is routed,
 detailed routing leaves no DRC violation and the worst setup and hold slack is
 not negative at the WC and at the BC corner. `make pnr UNIT=<module>` runs one
 unit, and `make pnr` runs them all in turn.
