@@ -273,17 +273,18 @@ environment of each task.
        behind another request on its line while both normal trackers were
        held, with a victim snoop between its issue and its B.
 
-Table 5 gives the results of ``make formal`` with ``JOBS=3`` in a run of
-``.ci/run`` on an eight-core machine, where the proofs ran beside the
-simulations of ``make coverage`` at a load average of about 15. The time is the
-wall time of each task from the start of its sby call, and the whole run took
-612 s. The reach_dr7 row comes from a run of that task alone after its script
-sent the ReadNoSnoop one cycle later, because requests of one line handshaken
-in the same cycle are admitted in a free order. The timeouts leave 1.5 to 3
-times the time measured, because the run time grows with the load of the
-machine. A reach task fails at the step given. The traces were checked by
-hand in the VCD that sby writes when the scripts were written, and the trace
-of the revised reach_dr7 script was not.
+Table 5 gives the results of ``make formal`` with ``JOBS=3`` on an eight-core
+machine shared with layouts and testbench builds, at a load average of about
+13. The time is the wall time of each task from the start of its sby call,
+and the whole run took 947 s. In that run reach_dr3 timed out at step 51 of
+56, because the line buffer now takes the first W, snoop data and fill beat a
+cycle later, which moved the DR3 case from step 54 to step 57. Its depth was
+raised to 60 and its timeout to 600 s, and the reach_dr3 row comes from a run
+of that task alone at depth 64. The timeouts leave 1.5 to 3 times the time
+measured, because the run time grows with the load of the machine. A reach
+task fails at the step given. The traces were checked by hand in the VCD
+that sby writes when the scripts were written, and the traces of the present
+design were not.
 
 .. list-table:: Table 5. Results of make formal
    :header-rows: 1
@@ -299,49 +300,49 @@ of the revised reach_dr7 script was not.
      - 20
      - PASS
      - PASS
-     - 365
+     - 470
      - 900
    * - completion
      - 30
      - PASS
      - PASS
-     - 373
+     - 569
      - 1200
    * - coherence
      - 17
      - PASS
      - PASS
-     - 209
+     - 269
      - 900
    * - races
      - 17
      - PASS
      - PASS
-     - 167
+     - 222
      - 600
    * - ordering
      - 16
      - PASS
      - PASS
-     - 198
+     - 314
      - 600
    * - reach_dr3
-     - 56
+     - 60
      - FAIL
-     - FAIL at step 54
-     - 203
-     - 300
+     - FAIL at step 57
+     - 127
+     - 600
    * - reach_snoop
      - 22
      - FAIL
      - FAIL at step 17
-     - 120
+     - 206
      - 300
    * - reach_dr7
      - 40
      - FAIL
-     - FAIL at step 37
-     - 124
+     - FAIL at step 39
+     - 169
      - 300
    * - formal:
      - all
@@ -430,7 +431,7 @@ finds the one way of set 0 taken by line 0x0 and makes a victim, which is
 placed behind the started head and ahead of the ReadNoSnoop. After the
 acknowledge of cluster 0 the victim snoops it with CleanInvalid, and only
 then does the ReadNoSnoop read memory. Its last R beat, with the victim seen on
-its line, is the failure at step 37.
+its line, is the failure, now at step 39.
 
 In the DR3 trace, cluster 0 sends MakeUnique and the I/O port ReadOnce to
 line 0x0 in cycle 3. After its acknowledge, cluster 0 holds the line dirty and
@@ -442,7 +443,7 @@ victim-only tracker and is placed ahead of the WriteBack. The victim snoops
 cluster 0 with CleanInvalid once the ReadOnce has released the line, takes
 its dirty data and writes it to memory. The WriteBack then finds the presence
 bit of cluster 0 clear and completes as stale (race rule 1), and its B is the
-failure at step 54. The head of the line in this trace hits in the filter,
+failure, now at step 57. The head of the line in this trace hits in the filter,
 so the trace shows one of the two misses of the review case, the one that
 takes the victim-only tracker.
 

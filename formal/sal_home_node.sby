@@ -24,7 +24,7 @@ coherence:   depth 17
 victims:     depth 20
 ordering:    depth 16
 races:       depth 17
-reach_dr3:   depth 56
+reach_dr3:   depth 60
 reach_dr7:   depth 40
 reach_snoop: depth 22
 reach_dr3:   expect fail
@@ -35,7 +35,7 @@ coherence:   timeout 900
 victims:     timeout 900
 ordering:    timeout 600
 races:       timeout 600
-reach_dr3:   timeout 300
+reach_dr3:   timeout 600
 reach_dr7:   timeout 300
 reach_snoop: timeout 300
 multiclock off

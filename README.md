@@ -293,7 +293,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | snoop_slow_cluster does not build its case | The test checks that C0 and C1 keep their rate while C3 answers snoops slowly, and it needs eight snoops in flight at C3 for 75% of its 8,000-cycle window. The block issues the next AC to a cluster about three cycles after the snoop that held the slot ends, and a slot is empty during that gap. When C3 answers with data, its CD bursts end at least four cycles apart and the gaps never overlap, so eight were in flight for only 2,725 cycles. C3 now answers without data at the 32-cycle limit, and eight were in flight for 5,261 cycles (66%), still short of the check, so the rate comparison has not been made. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 27-cycle bound, counted from the first VALID, to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
-| DR3 and DR7 not inside a proof | The DR7 case lies at step 37 and the DR3 case at step 54 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
+| DR3 and DR7 not inside a proof | The DR7 case lies at step 39 and the DR3 case at step 57 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
 | Mutant proofs start from zero | The proofs of M02, M12 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size and M12 with four trackers, for the reasons given in `doc/verification.rst` (section 7.2). |
 | Coverage points not reached | Four of 1,352 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and the branch of the ingress for a busy sal_mbd request input, which sal_mbd now holds ready. `doc/verification.rst` names the feature of the first three. |
 | CI run time | CI runs the test list once, under `make coverage`, lints side by side and, on six cores or more, runs the proofs beside the simulations. A run of `.ci/run` on a clean clone with an empty HOME took about 60 minutes on eight cores shared with a full-size synthesis and other builds (load average 12 to 18): 9 minutes for the packages, lint and elab, 21 for `make coverage` with the proofs beside it (612 s), and about 30 for `make mutants`. Neither limit (30 minutes on eight cores, 90 minutes on two) has been shown, and no run on two cores was made. Every one of the 26 mutant rows that name a test still verilates the whole testbench, 190 to 250 s of CPU each, so the mutants alone take about 50 minutes on two cores. |
