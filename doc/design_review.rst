@@ -584,11 +584,17 @@ specification. Table 6 lists the faults found.
        leaves the receiving unit without hold buffers.
      - High
      - The output maximum delay of the driver and the input maximum delay
-       of the receiver add up to at least one period plus a stated reserve
-       for wire, skew and uncertainty. An input minimum delay is no larger than the shortest
-       clock-to-output path of the driver, and one boundary budget sets
-       both sides.
-     - make pnr of every unit under the budgets.
+       of the receiver add up to at least one period plus a reserve of
+       250 ps for wire, skew and uncertainty. One row per connection sets
+       both sides, with the driver's share taken from the composed
+       layout-size netlist timed with the reserve on every crossing (make
+       budget). An input minimum delay is no larger than the shortest
+       clock-to-output path of the driver, and port delays count from the
+       clock at a flop of the unit.
+     - make budget passed with no composed path missing on the RTL before
+       the final changes of the README known issues. make pnr passes
+       for sal_regs. The other units are listed in the README known
+       issues.
    * - DR33
      - Seven ReadUniques of C0 each wait about 30 cycles for a slow second
        holder after their first three beats and hold the R channel of C0
@@ -668,8 +674,8 @@ for each.
        most one such start, and the responses ahead of it that are not
        ready wait for their data at the same time. Section 6.2 counts the
        hold as ``t_C = max(t_S, L_M) + t_K + BEATS_PER_LINE x b_R``.
-     - review4_ready_behind_started (make test). Not run on
-       the fixed design when this row was written.
+     - review4_ready_behind_started (make test) passes: 46 cycles against
+       212, never more than one started response ahead.
    * - DR38
      - The line buffer banks serve 13 writers and 9 readers in turn, so an
        R beat can wait 8 cycles and a W beat 12. Section 6.2 leaves this
@@ -682,8 +688,8 @@ for each.
        ``b_R = NUM_READERS - 1`` (8). Section 6.2 counts them in ``t_K``,
        ``t_Q``, ``t_M``, ``t_C``, ``t_O`` and ``t_W``, and Table 28 gives
        the bounds that follow.
-     - review4_line_buffer_storm (make test). Not run on
-       the fixed design when this row was written.
+     - review4_line_buffer_storm (make test) passes: up to 7 writers and
+       4 readers at once, slowest request 1,089 cycles against 4,130.
    * - DR39
      - C0 owes three DVM Completes, for Syncs of C1, C2 and C3. The second
        waits in the sal_mbd register of C0 until the R handshake of the
@@ -709,8 +715,7 @@ for each.
      - Requester rule 9 now ends a Sync at the later of the CR handshake of
        its ``SNP_DVM_COMPLETE`` snoop and its R handshake, as section 4.8
        does, so the cluster waits for both before it sends a second Sync.
-     - review4_sync_behind_started (make test). Not run on
-       the fixed design when this row was written.
+     - review4_sync_behind_started (make test) passes.
    * - DR41
      - A DVM job does not hold back other DVM jobs. A Sync of C2 that waits
        for room at C0 can be passed by a Sync of C0, so C1 sees the Sync of
@@ -724,8 +729,9 @@ for each.
        DVM job at a time into the snoop queues of all its targets, so no DVM
        job passes another at any target and the AC order is the order in
        which sal_mbd forwards the jobs, which sal_mbd_dvm uses.
-     - review4_sync_passes_waiting (make test). Not run on
-       the fixed design when this row was written.
+     - review4_sync_passes_waiting (make test) passes. C1 receives the two
+       Syncs in job order, and each Sync ends after every target's DVM
+       Complete for it.
    * - DR42
      - A ReadClean of C0 hits UniqueDirty in C1 while all four slots of the
        memory port are held. C0 acknowledges and sends an Evict of the line,
