@@ -273,18 +273,19 @@ environment of each task.
        behind another request on its line while both normal trackers were
        held, with a victim snoop between its issue and its B.
 
-Table 5 gives the results of ``make formal`` with ``JOBS=3`` on an eight-core
-machine shared with layouts and testbench builds, at a load average of about
-13. The time is the wall time of each task from the start of its sby call,
-and the whole run took 947 s. In that run reach_dr3 timed out at step 51 of
-56, because the line buffer now takes the first W, snoop data and fill beat a
-cycle later, which moved the DR3 case from step 54 to step 57. Its depth was
-raised to 60 and its timeout to 600 s, and the reach_dr3 row comes from a run
-of that task alone at depth 64. The timeouts leave 1.5 to 3 times the time
-measured, because the run time grows with the load of the machine. A reach
-task fails at the step given. The traces were checked by hand in the VCD
-that sby writes when the scripts were written, and the traces of the present
-design were not.
+Table 5 gives the results of ``make formal`` with ``JOBS=3`` in a run of
+``.ci/run`` on a clean clone on an eight-core machine, where the proofs ran
+beside ``make coverage`` and ``make mutants`` and beside layouts and a
+synthesis of other work, at a load average of about 12. The time is the wall
+time of each task from the start of its sby call, and the whole run took
+506 s. The line buffer now takes the first W, snoop data and fill beat a
+cycle later, which moved the DR3 case from step 54 to step 57 and the DR7
+case from step 37 to step 39, so the depth of reach_dr3 was raised from 56
+to 60 and its timeout from 300 to 600 s. The timeouts leave 1.5 to 3 times
+the time measured, because the run time grows with the load of the machine.
+A reach task fails at the step given. The traces were checked by hand in the
+VCD that sby writes when the scripts were written, and the traces of the
+present design were not.
 
 .. list-table:: Table 5. Results of make formal
    :header-rows: 1
@@ -300,49 +301,49 @@ design were not.
      - 20
      - PASS
      - PASS
-     - 470
+     - 252
      - 900
    * - completion
      - 30
      - PASS
      - PASS
-     - 569
+     - 315
      - 1200
    * - coherence
      - 17
      - PASS
      - PASS
-     - 269
+     - 138
      - 900
    * - races
      - 17
      - PASS
      - PASS
-     - 222
+     - 119
      - 600
    * - ordering
      - 16
      - PASS
      - PASS
-     - 314
+     - 140
      - 600
    * - reach_dr3
      - 60
      - FAIL
      - FAIL at step 57
-     - 127
+     - 170
      - 600
    * - reach_snoop
      - 22
      - FAIL
      - FAIL at step 17
-     - 206
+     - 83
      - 300
    * - reach_dr7
      - 40
      - FAIL
      - FAIL at step 39
-     - 169
+     - 111
      - 300
    * - formal:
      - all
