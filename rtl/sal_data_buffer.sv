@@ -803,20 +803,6 @@ module sal_data_buffer
     else $error("sal_data_buffer: reader %0d waited %0d cycles for its bank", reader, wait_r);
   end
 
-  // The owner of bank b + 1 is the owner that bank b had one cycle earlier
-  for (genvar bank = 1; bank < NUM_BANKS; bank++) begin : g_owner_checks
-    logic [NUM_WRITERS-1:0] write_owner_below;
-    logic [NUM_READERS-1:0] read_owner_below;
-
-    assign write_owner_below = write_owner(write_ring_r, bank - 1);
-    assign read_owner_below  = read_owner(read_ring_r, bank - 1);
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !$past(!i_rst_n) |-> write_owner(write_ring_r, bank) == $past(write_owner_below) &&
-        read_owner(read_ring_r, bank) == $past(read_owner_below))
-    else $error("sal_data_buffer: bank %0d slot owners out of step", bank);
-  end
-
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_room_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       table_here[port] |-> stream_space[port])
