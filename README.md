@@ -145,11 +145,11 @@ the filter clear.
 | Synchronization barrier of IO0 beside a stream of posted writes | 402 cycles against 6,952 | section 6.4 | `make test`, sync_barrier_write_stream |
 | Sync of C1 while C0 sends its DVM Complete during its own barrier, R beat and end | 51, 82 cycles against 387, 689 | section 6.4 | `make test`, dvm_complete_during_barrier |
 | C3 answering every snoop after 32 cycles without data: share of the window with eight snoops in flight, and requests of C0 and C1 completed against a run with C3 answering at once | 76.4% of 8,000 cycles, 1,686 against 1,677 requests (0.5%) | 75%, within 5% | `make test`, snoop_slow_cluster |
-| RTL lines and branches covered, 6 points excluded | 99.6% (552 of 554), 99.7% (796 of 798) | 90% | `make coverage` |
+| RTL lines and branches covered, 6 points excluded | 99.5% (602 of 605), 99.8% (842 of 844) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 25 killed, 2 proved equivalent, 2 waived and 1 survivor listed as a known issue (M01), of 30 | every row | `make mutants` |
 | Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 506 s beside the simulations and mutants | every property | `make formal` |
-| `.ci/run` on a clean clone with an empty HOME, eight cores and two cores (taskset, JOBS=2) | CI8_FIGURE, and 51.4 min on two cores at a load average of 10 to 27 on the tree before the final merge | 30 min, 90 min | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores and two cores (taskset, JOBS=2) | 15.7 min on eight cores for the final tree, shared with a layout and a full-size synthesis (load average 12 falling to 5), 25.8 min on eight cores at a load average of 8 to 27, and 51.4 min on two cores at a load average of 10 to 27 on the tree before the final merge | 30 min, 90 min | `.ci/run` |
 | Message model, states and run time on two cores | 4,412,630, 229 s (load average about 30) | 300 s | `make model` |
 | Pipeline model, states and run time on two cores | 1,461,912, 131 s (load average about 30) | 300 s | `make model` |
 
@@ -302,5 +302,5 @@ Each line is a miss or a gap that is known and not yet closed.
 | Completion bound is not the specification's | The completion task shows a 27-cycle bound, counted from the first VALID, to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 39 and the DR3 case at step 57 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
 | Mutant proofs start from zero | The proofs of M02 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size, for the reasons given in `doc/verification.rst` (section 7.2). |
-| Coverage points not reached | Four of 1,352 counted points: a B of sal_mbd held by a stalled channel, a memory queue wait moved to a write of its line as that write leaves, a snoop job with no target left, and the branch of the ingress for a busy sal_mbd request input, which sal_mbd now holds ready. `doc/verification.rst` names the feature of the first three. |
+| Coverage points not reached | Five of 1,449 counted points: one line each in sal_data_buffer, sal_mem_queue and sal_snoop_engine and one branch each in sal_ingress and sal_mbd, which `make coverage` lists in `build/coverage/holes.txt`. Their features are not yet named in `doc/verification.rst`, whose per-file table also predates the split of the tracker table. |
 | Two-core CI run not repeated | The two-core run of `.ci/run` (51.4 minutes) was made on the tree before the final merge, which added four tests and changed the RTL of five units. The final tree was run on eight cores only. |
