@@ -288,7 +288,7 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the boundary budget sal_regs passes `make pnr`. The tracker table, the snoop filter and the ingress were still in the flow when this was written, and the line data buffer, the memory port, sal_mbd and the snoop engine were not laid out under it (the line buffer run was stopped in global routing to leave the machine to the test runs). The units laid out were built from the RTL before the file split of the tracker table, the DVM Complete queue of sal_mbd and the one-cycle slot refill of the snoop engine, and with connection budgets generated from that RTL. The budgets have not been generated again from the final RTL. |
+| Layout incomplete | Under the boundary budget sal_regs passes `make pnr`. The snoop filter was still in detailed routing and the ingress had not started when this was written. The line data buffer and tracker table runs were stopped in routing to leave the machine's memory to the final test runs, and the memory port, sal_mbd and the snoop engine were not laid out under the budget. The units laid out were built from the RTL before the file split of the tracker table, the DVM Complete queue of sal_mbd and the one-cycle slot refill of the snoop engine, and with connection budgets generated from that RTL. The budgets have not been generated again from the final RTL. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Gate-level test of the block incomplete | `make gate` now flattens the netlist to the cells' Liberty functions for the Verilator test, but the netlist of the final RTL was not synthesized at layout size for it, and gate_mixed has not run to completion on any netlist. The reset check from X passes in Icarus on the layout-size netlist of the RTL at the start of this work. |
 | Full size not synthesized | `make synth SIZE=full` was started on the final RTL and was still mapping the tracker table (ABC) after more than an hour on a loaded machine, the second run to stop there. The last full-size figures (333,529 cells, +340 ps before placement) came from a much earlier design and are no longer given. |
