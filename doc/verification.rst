@@ -725,8 +725,12 @@ applied. All 139 cover points were hit.
      - 779 of 780 (99.9%)
 
 ``sal_home_node.sv``, ``sal_snoop_filter.sv`` and the packages hold no
-statement blocks of their own and do not appear. Table 10 lists the points
-that no test reaches, with the feature each belongs to.
+statement blocks of their own and do not appear. The tracker rows predate the
+splits that moved statements of ``sal_tracker_table.sv`` and
+``sal_tracker_entry.sv`` into other ``sal_tracker_`` files, the last of which
+added ``sal_tracker_array.sv``, ``sal_tracker_collate.sv`` and
+``sal_tracker_reply.sv``. They have not been measured since. Table 10 lists
+the points that no test reaches, with the feature each belongs to.
 
 .. list-table:: Table 10. Points not reached
    :header-rows: 1

@@ -10,8 +10,11 @@ rtl/sal_tracker_issue.sv
 rtl/sal_tracker_ack.sv
 rtl/sal_tracker_buffer.sv
 rtl/sal_tracker_error.sv
+rtl/sal_tracker_collate.sv
+rtl/sal_tracker_reply.sv
 rtl/sal_tracker_entry.sv
 rtl/sal_tracker_slot.sv
+rtl/sal_tracker_array.sv
 rtl/sal_tracker_table.sv
 rtl/sal_snoop_filter_bank.sv
 rtl/sal_snoop_filter.sv

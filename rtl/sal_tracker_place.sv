@@ -29,6 +29,7 @@ module sal_tracker_place
 
     // Placement, at most one per cycle
     output logic [    NUM_BANKS-1:0] o_placed,
+    output logic [    NUM_BANKS-1:0] o_victim_placed,
     output logic [TRACKER_WIDTH-1:0] o_placed_tracker,
     output logic                     o_placed_head,
     output logic                     o_placed_tail,
@@ -204,6 +205,20 @@ module sal_tracker_place
   assign o_relink_tracker = encode(successor_match);
   assign o_lose_tail      = place && head_found && head_started && head_tail;
   assign o_head_tracker   = head_index;
+
+  // The filter reopens the set a cycle after placement, which keeps the
+  // release and head search off its input
+  logic [NUM_BANKS-1:0] placed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      placed_r <= '0;
+    end else begin
+      placed_r <= pop;
+    end
+  end
+
+  assign o_victim_placed = placed_r;
 
   // ==========================================================================
   // Assertions

@@ -98,77 +98,52 @@ module sal_tracker_table
 );
 
   localparam int INDEX_WIDTH = NUM_TRACKERS > 1 ? $clog2(NUM_TRACKERS) : 1;
-  localparam int PORT_INDEX_WIDTH = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
   localparam int SEQUENCE_WIDTH = INDEX_WIDTH + 2;
 
   // Snoop targets and the broadcast choice are settled in the filter response,
   // and the domain in the ingress
   logic unused_inputs;
-  assign unused_inputs = i_broadcast_mode ^ (^i_in_domain) ^ (^i_admit.domain) ^
-                         i_snoop_done.shared_seen;
+  assign unused_inputs = i_broadcast_mode ^ (^i_in_domain) ^ i_snoop_done.shared_seen;
 
   // ==========================================================================
   // Tracker state
   // ==========================================================================
 
-  sal_tracker_view_t [NUM_TRACKERS-1:0]                     view;
-  sal_tracker_info_t [NUM_TRACKERS-1:0]                     info;
-  logic              [NUM_TRACKERS-1:0][ TRACKER_WIDTH-1:0] prev;
-  logic              [NUM_TRACKERS-1:0]                     filter_ready;
-  logic              [NUM_TRACKERS-1:0]                     snoop_ready;
-  logic              [NUM_TRACKERS-1:0]                     mem_ready;
-  logic              [NUM_TRACKERS-1:0]                     clear_ready;
-  logic              [NUM_TRACKERS-1:0]                     stream_ready;
-  logic              [NUM_TRACKERS-1:0]                     b_ready;
-  logic              [NUM_TRACKERS-1:0]                     release_vector;
-  logic              [NUM_TRACKERS-1:0]                     free_vector;
-  logic              [NUM_TRACKERS-1:0]                     claim_next;
-  logic              [NUM_TRACKERS-1:0]                     final_vector;
-  logic              [NUM_TRACKERS-1:0]                     stream_error;
-  logic              [NUM_TRACKERS-1:0]                     started_vector;
-  logic              [NUM_TRACKERS-1:0]                     issued_vector;
-  logic              [NUM_TRACKERS-1:0]                     started_now;
-  logic              [NUM_TRACKERS-1:0]                     allocate;
-  sal_snoop_job_t    [NUM_TRACKERS-1:0]                     entry_job;
-  sal_mem_request_t  [NUM_TRACKERS-1:0]                     entry_mem;
-  sal_read_stream_t  [NUM_TRACKERS-1:0]                     entry_stream;
-  sal_b_t            [NUM_TRACKERS-1:0]                     entry_b;
-
-  // Port of each tracker, decoded once for the per-port selects
-  logic              [NUM_TRACKERS-1:0][     NUM_PORTS-1:0] port_select;
-
-  always_comb begin
-    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      started_vector[entry] = view[entry].started;
-      issued_vector[entry]  = view[entry].response_issued;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        port_select[entry][port] = info[entry].port == PORT_WIDTH'(port);
-      end
-    end
-  end
+  sal_tracker_view_t [   NUM_TRACKERS-1:0]                    view;
+  sal_tracker_info_t [   NUM_TRACKERS-1:0]                    info;
+  logic              [   NUM_TRACKERS-1:0][TRACKER_WIDTH-1:0] prev;
+  logic              [   NUM_TRACKERS-1:0]                    release_vector;
+  logic              [   NUM_TRACKERS-1:0]                    free_vector;
+  logic              [   NUM_TRACKERS-1:0]                    claim_next;
+  logic              [   NUM_TRACKERS-1:0]                    final_vector;
+  logic              [   NUM_TRACKERS-1:0]                    stream_error;
+  logic              [   NUM_TRACKERS-1:0]                    started_now;
+  sal_snoop_job_t    [   NUM_TRACKERS-1:0]                    entry_job;
+  sal_mem_request_t  [   NUM_TRACKERS-1:0]                    entry_mem;
 
   // ==========================================================================
   // Allocation and admission
   // ==========================================================================
 
-  logic                                                               admit_fire;
-  logic                                                               admit_head;
-  logic                                                               admit_prev_valid;
-  logic [  TRACKER_WIDTH-1:0]                                         admit_prev;
-  logic                                                               admit_id_pred_valid;
-  logic [  TRACKER_WIDTH-1:0]                                         admit_id_pred;
-  logic                                                               admit_id_start_ok;
-  logic [LINE_ADDR_WIDTH-1:0]                                         admit_line;
-  logic                                                               admit_bank;
-  logic                                                               admit_failed;
-  logic [      NUM_BANKS-1:0][TRACKER_WIDTH-1:0]                      victim_tracker;
-  logic [      NUM_BANKS-1:0][              1:0]                      pending_valid;
-  logic [      NUM_BANKS-1:0][              1:0][LINE_ADDR_WIDTH-1:0] pending_line;
-  logic                                                               claim_budget;
+  logic              [LINE_ADDR_WIDTH-1:0]                    admit_line;
+  logic                                                       admit_bank;
+  logic                                                       admit_failed;
 
   assign admit_line   = i_admit.addr[ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
   assign admit_bank   = admit_line[0];
   assign admit_failed = i_admit.error != ERR_NONE;
+
+  logic                                                             admit_fire;
+  logic                                                             admit_head;
+  logic                                                             admit_prev_valid;
+  logic [TRACKER_WIDTH-1:0]                                         admit_prev;
+  logic                                                             admit_id_pred_valid;
+  logic [TRACKER_WIDTH-1:0]                                         admit_id_pred;
+  logic                                                             admit_id_start_ok;
+  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0]                      victim_tracker;
+  logic [    NUM_BANKS-1:0][              1:0]                      pending_valid;
+  logic [    NUM_BANKS-1:0][              1:0][LINE_ADDR_WIDTH-1:0] pending_line;
+  logic                                                             claim_budget;
 
   sal_tracker_alloc #(
       .NUM_CLUSTERS       (NUM_CLUSTERS),
@@ -216,32 +191,6 @@ module sal_tracker_table
 
   assign admit_fire = o_admit_ready;
 
-  sal_tracker_info_t                 admit_info;
-  sal_tracker_info_t [NUM_BANKS-1:0] victim_info;
-
-  always_comb begin
-    admit_info.port           = i_admit.port;
-    admit_info.is_write       = i_admit.is_write;
-    admit_info.id             = i_admit.id;
-    admit_info.opcode         = i_admit.opcode;
-    admit_info.line           = admit_line;
-    admit_info.first_beat     = i_admit.first_beat;
-    admit_info.last_beat      = i_admit.last_beat;
-    admit_info.len            = i_admit.len;
-    admit_info.victim_holders = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      victim_info[bank].port           = '0;
-      victim_info[bank].is_write       = 1'b0;
-      victim_info[bank].id             = '0;
-      victim_info[bank].opcode         = OP_CLEAN_INVALID;
-      victim_info[bank].line           = i_victim[bank].line;
-      victim_info[bank].first_beat     = '0;
-      victim_info[bank].last_beat      = '0;
-      victim_info[bank].len            = '0;
-      victim_info[bank].victim_holders = i_victim[bank].holders;
-    end
-  end
-
   // ==========================================================================
   // Victim placement
   // ==========================================================================
@@ -280,6 +229,7 @@ module sal_tracker_table
       .o_pending_valid (pending_valid),
       .o_pending_line  (pending_line),
       .o_placed        (placed),
+      .o_victim_placed (o_victim_placed),
       .o_placed_tracker(placed_tracker),
       .o_placed_head   (placed_head),
       .o_placed_tail   (placed_tail),
@@ -291,105 +241,44 @@ module sal_tracker_table
       .o_head_tracker  (head_tracker)
   );
 
-  // The filter reopens the set a cycle after placement, which keeps the
-  // release and head search off its input
-  logic [NUM_BANKS-1:0] placed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      placed_r <= '0;
-    end else begin
-      placed_r <= placed;
-    end
-  end
-
-  assign o_victim_placed = placed_r;
 
   // ==========================================================================
   // Schedulers
   // ==========================================================================
 
-  logic [    NUM_BANKS-1:0]                    filter_pick_valid;
-  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_pick;
-  logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] filter_grant;
-  logic [    NUM_BANKS-1:0]                    mem_pick_valid;
-  logic [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] mem_grant;
-  logic                                        snoop_pick_valid;
-  logic [ NUM_TRACKERS-1:0]                    snoop_grant;
-  logic                                        stream_pick_valid;
-  logic [ NUM_TRACKERS-1:0]                    stream_grant;
-  logic                                        b_pick_valid;
-  logic [TRACKER_WIDTH-1:0]                    b_pick;
-  logic [ NUM_TRACKERS-1:0]                    b_grant;
-  logic [    NUM_PORTS-1:0]                    b_port_free;
-  logic [ MAX_CLUSTERS-1:0]                    fast_snoop_room;
-  logic [ NUM_TRACKERS-1:0]                    bank_vector;
-  logic [ NUM_TRACKERS-1:0][ MAX_CLUSTERS-1:0] job_targets;
-
-  always_comb begin
-    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      bank_vector[entry] = info[entry].line[0];
-      job_targets[entry] = entry_job[entry].targets;
-    end
-  end
-
-  sal_tracker_sched #(
-      .NUM_CLUSTERS(NUM_CLUSTERS),
-      .NUM_PORTS   (NUM_PORTS),
-      .NUM_TRACKERS(NUM_TRACKERS)
-  ) u_sched (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_allocate        (allocate),
-      .i_filter_ready    (filter_ready),
-      .i_mem_ready       (mem_ready),
-      .i_snoop_ready     (snoop_ready),
-      .i_stream_ready    (stream_ready),
-      .i_b_ready         (b_ready),
-      .i_final           (final_vector),
-      .i_bank            (bank_vector),
-      .i_port_select     (port_select),
-      .i_targets         (job_targets),
-      .i_snoop_room      (i_snoop_room),
-      .i_snoop_room_2    (i_snoop_room_2),
-      .o_fast_snoop_room (fast_snoop_room),
-      .i_stream_room     (i_stream_room),
-      .i_mbd_stream_valid(i_mbd_stream_valid),
-      .i_mbd_stream_port (i_mbd_stream_port),
-      .i_b_port_free     (b_port_free),
-      .o_filter_valid    (filter_pick_valid),
-      .o_filter_pick     (filter_pick),
-      .o_filter_grant    (filter_grant),
-      .o_mem_valid       (mem_pick_valid),
-      .o_mem_grant       (mem_grant),
-      .o_snoop_valid     (snoop_pick_valid),
-      .o_snoop_grant     (snoop_grant),
-      .o_stream_valid    (stream_pick_valid),
-      .o_stream_grant    (stream_grant),
-      .o_b_valid         (b_pick_valid),
-      .o_b_pick          (b_pick),
-      .o_b_grant         (b_grant)
-  );
+  logic   [    NUM_BANKS-1:0]                    filter_pick_valid;
+  logic   [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_pick;
+  logic   [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] filter_grant;
+  logic   [    NUM_BANKS-1:0]                    mem_pick_valid;
+  logic   [    NUM_BANKS-1:0][ NUM_TRACKERS-1:0] mem_grant;
+  logic                                          snoop_pick_valid;
+  logic   [ NUM_TRACKERS-1:0]                    snoop_grant;
+  logic                                          b_pick_valid;
+  logic   [TRACKER_WIDTH-1:0]                    b_pick;
+  logic   [   PORT_WIDTH-1:0]                    b_pick_port;
+  sal_b_t                                        b_pick_response;
+  logic   [    NUM_PORTS-1:0]                    b_port_free;
+  logic   [ MAX_CLUSTERS-1:0]                    fast_snoop_room;
 
   // ==========================================================================
   // Filter, snoop and memory issue
   // ==========================================================================
 
-  logic [ NUM_TRACKERS-1:0]                    head_vector;
-  logic [    NUM_BANKS-1:0]                    filter_load;
-  logic [    NUM_BANKS-1:0]                    filter_scheduled_accept;
-  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_tracker;
-  logic [    NUM_BANKS-1:0]                    filter_cancel_event;
-  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] cancel_tracker;
-  logic [    NUM_BANKS-1:0]                    speculative_accept;
-  logic [    NUM_BANKS-1:0]                    fast_job_take;
-  logic [    NUM_BANKS-1:0]                    fast_read_take;
-  logic                                        snoop_load;
-  logic                                        snoop_scheduled_accept;
-  logic [TRACKER_WIDTH-1:0]                    snoop_tracker;
-  logic [    NUM_BANKS-1:0]                    mem_load;
-  logic [    NUM_BANKS-1:0]                    mem_scheduled_accept;
-  logic [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] mem_tracker;
+  logic   [ NUM_TRACKERS-1:0]                    head_vector;
+  logic   [    NUM_BANKS-1:0]                    filter_load;
+  logic   [    NUM_BANKS-1:0]                    filter_scheduled_accept;
+  logic   [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] filter_tracker;
+  logic   [    NUM_BANKS-1:0]                    filter_cancel_event;
+  logic   [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] cancel_tracker;
+  logic   [    NUM_BANKS-1:0]                    speculative_accept;
+  logic   [    NUM_BANKS-1:0]                    fast_job_take;
+  logic   [    NUM_BANKS-1:0]                    fast_read_take;
+  logic                                          snoop_load;
+  logic                                          snoop_scheduled_accept;
+  logic   [TRACKER_WIDTH-1:0]                    snoop_tracker;
+  logic   [    NUM_BANKS-1:0]                    mem_load;
+  logic   [    NUM_BANKS-1:0]                    mem_scheduled_accept;
+  logic   [    NUM_BANKS-1:0][TRACKER_WIDTH-1:0] mem_tracker;
 
   always_comb begin
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
@@ -457,40 +346,6 @@ module sal_tracker_table
   );
 
   // ==========================================================================
-  // Line clears and R streams
-  // ==========================================================================
-
-  logic                     victim_clear;
-  logic [TRACKER_WIDTH-1:0] clear_index;
-  logic                     stream_load;
-  logic                     stream_accept;
-
-  sal_tracker_buffer #(
-      .NUM_TRACKERS(NUM_TRACKERS)
-  ) u_buffer (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_admit_fire        (admit_fire),
-      .i_admit_tracker     (o_admit_tracker),
-      .i_clear_ready       (clear_ready),
-      .o_victim_clear      (victim_clear),
-      .o_clear_index       (clear_index),
-      .o_line_clear_valid  (o_line_clear_valid),
-      .o_line_clear_tracker(o_line_clear_tracker),
-      .i_stream_pick_valid (stream_pick_valid),
-      .i_stream_grant      (stream_grant),
-      .i_entry_stream      (entry_stream),
-      .o_stream_load       (stream_load),
-      .o_stream_accept     (stream_accept),
-      .o_stream_valid      (o_stream_valid),
-      .i_stream_ready      (i_stream_ready),
-      .o_stream            (o_stream)
-  );
-
-  assign o_stream_final = final_vector;
-  assign o_stream_error = stream_error;
-
-  // ==========================================================================
   // B responses and acknowledges
   // ==========================================================================
 
@@ -505,31 +360,6 @@ module sal_tracker_table
   logic                                                   ack_error_valid;
   logic       [ERROR_COUNT_WIDTH-1:0]                     ack_error_count;
   sal_error_t                                             ack_error;
-  logic       [       PORT_WIDTH-1:0]                     b_pick_port;
-  sal_b_t                                                 b_pick_response;
-
-  always_comb begin
-    b_pick_port     = '0;
-    b_pick_response = '0;
-    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      b_pick_port = b_pick_port | (info[entry].port & {PORT_WIDTH{b_grant[entry]}});
-      b_pick_response = b_pick_response | (entry_b[entry] & {$bits(sal_b_t) {b_grant[entry]}});
-    end
-  end
-
-  // A B of sal_mbd takes its port ahead of the tracker picked for it, which
-  // then stays queued. The pick does not look at sal_mbd, so that the READY
-  // returned to sal_mbd comes from the buffer alone.
-  logic b_pick_taken;
-
-  always_comb begin
-    b_pick_taken = 1'b1;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (i_mbd_b_valid[port] && b_pick_port == PORT_WIDTH'(port)) begin
-        b_pick_taken = 1'b0;
-      end
-    end
-  end
 
   sal_tracker_ack #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
@@ -538,7 +368,7 @@ module sal_tracker_table
   ) u_ack (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_pick_valid     (b_pick_valid && b_pick_taken),
+      .i_pick_valid     (b_pick_valid),
       .i_pick_port      (b_pick_port),
       .i_pick_tracker   (b_pick),
       .i_pick_b         (b_pick_response),
@@ -599,154 +429,121 @@ module sal_tracker_table
   // Trackers
   // ==========================================================================
 
-  logic filter_busy_at_admit;
+  sal_tracker_array #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_array (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_admit_fire            (admit_fire),
+      .i_admit                 (i_admit),
+      .i_admit_line            (admit_line),
+      .i_admit_tracker         (o_admit_tracker),
+      .i_admit_failed          (admit_failed),
+      .i_admit_head            (admit_head),
+      .i_admit_prev_valid      (admit_prev_valid),
+      .i_admit_prev            (admit_prev),
+      .i_admit_id_pred_valid   (admit_id_pred_valid),
+      .i_admit_id_pred         (admit_id_pred),
+      .i_admit_filter_busy     (speculative_accept[admit_bank]),
+      .i_victim_valid          (i_victim_valid),
+      .i_victim_tracker        (victim_tracker),
+      .i_victim                (i_victim),
+      .i_placed                (placed),
+      .i_placed_tracker        (placed_tracker),
+      .i_placed_head           (placed_head),
+      .i_placed_tail           (placed_tail),
+      .i_placed_prev           (placed_prev),
+      .i_demote                (demote),
+      .i_relink                (relink),
+      .i_relink_tracker        (relink_tracker),
+      .i_lose_tail             (lose_tail),
+      .i_head_tracker          (head_tracker),
+      .i_filter_load           (filter_load),
+      .i_filter_accept         (filter_scheduled_accept),
+      .i_filter_tracker        (filter_tracker),
+      .i_filter_cancel         (filter_cancel_event),
+      .i_cancel_tracker        (cancel_tracker),
+      .i_sf_response_valid     (i_sf_response_valid),
+      .i_sf_response           (i_sf_response),
+      .i_fast_snoop            (fast_job_take),
+      .i_fast_read             (fast_read_take),
+      .i_claim_budget          (claim_budget),
+      .i_snoop_load            (snoop_load),
+      .i_snoop_accept          (snoop_scheduled_accept),
+      .i_snoop_tracker         (snoop_tracker),
+      .i_snoop_done_valid      (i_snoop_done_valid),
+      .i_snoop_done            (i_snoop_done),
+      .i_snoop_data_pending    (i_snoop_data_pending),
+      .i_mem_load              (mem_load),
+      .i_mem_accept            (mem_scheduled_accept),
+      .i_mem_tracker           (mem_tracker),
+      .i_mem_read_done_valid   (i_mem_read_done_valid),
+      .i_mem_read_done         (i_mem_read_done),
+      .i_mem_write_done_valid  (i_mem_write_done_valid),
+      .i_mem_write_done        (i_mem_write_done),
+      .i_mem_write_posted_valid(i_mem_write_posted_valid),
+      .i_mem_write_posted      (i_mem_write_posted),
+      .i_write_done_valid      (i_write_done_valid),
+      .i_write_done_tracker    (i_write_done_tracker),
+      .i_read_done_valid       (i_read_done_valid),
+      .i_read_done             (i_read_done),
+      .i_b_sent                (b_sent),
+      .i_b_sent_tracker        (b_sent_tracker),
+      .i_mbd_b_valid           (i_mbd_b_valid),
+      .i_rack                  (rack),
+      .i_rack_head             (rack_head),
+      .i_rack_tail             (rack_tail),
+      .i_wack                  (wack),
+      .i_wack_head             (wack_head),
+      .i_wack_tail             (wack_tail),
+      .i_error_reported        (report_grant),
+      .i_snoop_room            (i_snoop_room),
+      .i_snoop_room_2          (i_snoop_room_2),
+      .o_fast_snoop_room       (fast_snoop_room),
+      .i_stream_room           (i_stream_room),
+      .i_mbd_stream_valid      (i_mbd_stream_valid),
+      .i_mbd_stream_port       (i_mbd_stream_port),
+      .i_b_port_free           (b_port_free),
+      .o_filter_pick_valid     (filter_pick_valid),
+      .o_filter_pick           (filter_pick),
+      .o_filter_grant          (filter_grant),
+      .o_mem_pick_valid        (mem_pick_valid),
+      .o_mem_grant             (mem_grant),
+      .o_snoop_pick_valid      (snoop_pick_valid),
+      .o_snoop_grant           (snoop_grant),
+      .o_b_pick_valid          (b_pick_valid),
+      .o_b_pick                (b_pick),
+      .o_b_pick_port           (b_pick_port),
+      .o_b_pick_response       (b_pick_response),
+      .o_view                  (view),
+      .o_info                  (info),
+      .o_prev                  (prev),
+      .o_started_now           (started_now),
+      .o_snoop_job             (entry_job),
+      .o_mem_request           (entry_mem),
+      .o_release               (release_vector),
+      .o_free                  (free_vector),
+      .o_claim_next            (claim_next),
+      .o_final                 (final_vector),
+      .o_stream_error          (stream_error),
+      .o_error_report          (error_report),
+      .o_error_kind            (error_kind),
+      .o_error_port            (error_port),
+      .o_error_count           (error_count),
+      .o_line_clear_valid      (o_line_clear_valid),
+      .o_line_clear_tracker    (o_line_clear_tracker),
+      .o_stream_valid          (o_stream_valid),
+      .i_stream_ready          (i_stream_ready),
+      .o_stream                (o_stream),
+      .o_port_pending          (o_port_pending),
+      .o_posted_owed           (o_posted_owed),
+      .o_cluster_busy          (o_cluster_busy)
+  );
 
-  assign filter_busy_at_admit = speculative_accept[admit_bank];
-
-  for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_entry
-    logic [NUM_BANKS-1:0] filter_grant_entry;
-    logic [NUM_BANKS-1:0] mem_grant_entry;
-
-    always_comb begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        filter_grant_entry[bank] = filter_grant[bank][entry];
-        mem_grant_entry[bank]    = mem_grant[bank][entry];
-      end
-    end
-
-    sal_tracker_slot #(
-        .NUM_CLUSTERS(NUM_CLUSTERS),
-        .NUM_PORTS   (NUM_PORTS),
-        .NUM_TRACKERS(NUM_TRACKERS),
-        .INDEX       (entry)
-    ) u_slot (
-        .i_clk                   (i_clk),
-        .i_rst_n                 (i_rst_n),
-        .i_admit_fire            (admit_fire),
-        .i_admit_tracker         (o_admit_tracker),
-        .i_admit_info            (admit_info),
-        .i_admit_failed          (admit_failed),
-        .i_admit_head            (admit_head),
-        .i_admit_prev_valid      (admit_prev_valid),
-        .i_admit_prev            (admit_prev),
-        .i_admit_id_pred_valid   (admit_id_pred_valid),
-        .i_admit_id_pred         (admit_id_pred),
-        .i_admit_filter_busy     (filter_busy_at_admit),
-        .i_victim_valid          (i_victim_valid),
-        .i_victim_tracker        (victim_tracker),
-        .i_victim_info           (victim_info),
-        .o_allocate              (allocate[entry]),
-        .i_placed                (placed != '0),
-        .i_placed_tracker        (placed_tracker),
-        .i_placed_head           (placed_head),
-        .i_placed_tail           (placed_tail),
-        .i_placed_prev           (placed_prev),
-        .i_demote                (demote),
-        .i_relink                (relink),
-        .i_relink_tracker        (relink_tracker),
-        .i_lose_tail             (lose_tail),
-        .i_head_tracker          (head_tracker),
-        .i_release_vector        (release_vector),
-        .i_started_vector        (started_vector),
-        .i_issued_vector         (issued_vector),
-        .i_filter_load           (filter_load),
-        .i_filter_grant          (filter_grant_entry),
-        .i_filter_accept         (filter_scheduled_accept),
-        .i_filter_tracker        (filter_tracker),
-        .i_filter_cancel         (filter_cancel_event),
-        .i_cancel_tracker        (cancel_tracker),
-        .i_sf_response_valid     (i_sf_response_valid),
-        .i_sf_response           (i_sf_response),
-        .i_fast_snoop            (fast_job_take),
-        .i_fast_read             (fast_read_take),
-        .i_claim_budget          (claim_budget),
-        .i_victim_clear          (victim_clear),
-        .i_clear_index           (clear_index),
-        .i_snoop_load            (snoop_load),
-        .i_snoop_grant           (snoop_grant[entry]),
-        .i_snoop_accept          (snoop_scheduled_accept),
-        .i_snoop_tracker         (snoop_tracker),
-        .i_snoop_done_valid      (i_snoop_done_valid),
-        .i_snoop_done            (i_snoop_done),
-        .i_snoop_data_pending    (i_snoop_data_pending[entry]),
-        .i_mem_load              (mem_load),
-        .i_mem_grant             (mem_grant_entry),
-        .i_mem_accept            (mem_scheduled_accept),
-        .i_mem_tracker           (mem_tracker),
-        .i_mem_read_done_valid   (i_mem_read_done_valid),
-        .i_mem_read_done         (i_mem_read_done),
-        .i_mem_write_done_valid  (i_mem_write_done_valid),
-        .i_mem_write_done        (i_mem_write_done),
-        .i_mem_write_posted_valid(i_mem_write_posted_valid),
-        .i_mem_write_posted      (i_mem_write_posted),
-        .i_stream_load           (stream_load),
-        .i_stream_grant          (stream_grant[entry]),
-        .i_stream_accept         (stream_accept),
-        .i_stream_tracker        (o_stream.tracker),
-        .i_b_pick                (b_grant[entry] && b_pick_taken),
-        .i_write_done_valid      (i_write_done_valid),
-        .i_write_done_tracker    (i_write_done_tracker),
-        .i_read_done_valid       (i_read_done_valid),
-        .i_read_done             (i_read_done),
-        .i_b_sent                (b_sent),
-        .i_b_sent_tracker        (b_sent_tracker),
-        .i_port_select           (port_select[entry]),
-        .i_rack                  (rack),
-        .i_rack_head             (rack_head),
-        .i_rack_tail             (rack_tail),
-        .i_wack                  (wack),
-        .i_wack_head             (wack_head),
-        .i_wack_tail             (wack_tail),
-        .i_error_reported        (report_grant[entry]),
-        .o_view                  (view[entry]),
-        .o_info                  (info[entry]),
-        .o_prev                  (prev[entry]),
-        .o_started_now           (started_now[entry]),
-        .o_filter_ready          (filter_ready[entry]),
-        .o_snoop_ready           (snoop_ready[entry]),
-        .o_mem_ready             (mem_ready[entry]),
-        .o_clear_ready           (clear_ready[entry]),
-        .o_stream_ready          (stream_ready[entry]),
-        .o_b_ready               (b_ready[entry]),
-        .o_snoop_job             (entry_job[entry]),
-        .o_mem_request           (entry_mem[entry]),
-        .o_stream                (entry_stream[entry]),
-        .o_b                     (entry_b[entry]),
-        .o_release               (release_vector[entry]),
-        .o_free                  (free_vector[entry]),
-        .o_claim_next            (claim_next[entry]),
-        .o_final                 (final_vector[entry]),
-        .o_stream_error          (stream_error[entry]),
-        .o_error_report          (error_report[entry]),
-        .o_error_kind            (error_kind[entry]),
-        .o_error_port            (error_port[entry]),
-        .o_error_count           (error_count[entry])
-    );
-  end
-
-  // ==========================================================================
-  // Port and cluster status
-  // ==========================================================================
-
-  always_comb begin
-    o_cluster_busy = '0;
-    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-      o_posted_owed[entry] = view[entry].posted_owed;
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-        o_port_pending[port][entry] = view[entry].valid && !view[entry].victim &&
-                                      port_select[entry][port] && !view[entry].response_done;
-      end
-    end
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
-        if (view[entry].valid && !view[entry].victim && port_select[entry][cluster]) begin
-          o_cluster_busy[cluster] = 1'b1;
-        end
-      end
-    end
-  end
+  assign o_stream_final = final_vector;
+  assign o_stream_error = stream_error;
 
   // ==========================================================================
   // Assertions
@@ -778,16 +575,6 @@ module sal_tracker_table
           info[first].line != info[second].line)
       else $error("sal_tracker_table: trackers %0d and %0d both head one line", first, second);
     end
-  end
-
-  // No final response before collation
-  for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_final_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_read_done_valid[info[entry].port[PORT_INDEX_WIDTH-1:0]] &&
-      i_read_done[info[entry].port[PORT_INDEX_WIDTH-1:0]].from_tracker &&
-      i_read_done[info[entry].port[PORT_INDEX_WIDTH-1:0]].tracker == TRACKER_WIDTH'(entry) |->
-        final_vector[entry])
-    else $error("sal_tracker_table: R last of tracker %0d before collation", entry);
   end
 `endif
 

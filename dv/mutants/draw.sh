@@ -26,7 +26,8 @@ readonly LINES=dv/mutants/lines.awk
 
 declare -A UNIT_FILES=(
   [sal_ingress]="rtl/sal_ingress.sv"
-  [sal_tracker_table]="rtl/sal_tracker_table.sv rtl/sal_tracker_slot.sv rtl/sal_tracker_entry.sv
+  [sal_tracker_table]="rtl/sal_tracker_table.sv rtl/sal_tracker_array.sv rtl/sal_tracker_slot.sv
+    rtl/sal_tracker_entry.sv rtl/sal_tracker_collate.sv rtl/sal_tracker_reply.sv
     rtl/sal_tracker_alloc.sv rtl/sal_tracker_place.sv rtl/sal_tracker_pick.sv rtl/sal_tracker_sched.sv
     rtl/sal_tracker_issue.sv rtl/sal_tracker_ack.sv rtl/sal_tracker_buffer.sv rtl/sal_tracker_error.sv"
   [sal_snoop_filter]="rtl/sal_snoop_filter.sv rtl/sal_snoop_filter_bank.sv"

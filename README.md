@@ -297,10 +297,10 @@ Each line is a miss or a gap that is known and not yet closed.
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement for every line request and barrier row: 4,130 cycles for a cluster request or an I/O request that is not held, 4,935 under DVM traffic, 8,174, 12,218 and 32,438 for the second, third and eighth of a run of requests of one I/O port to one line, and up to 28,614 for an I/O barrier. The bank waits of the line buffer (DR38), counted for every beat of every predecessor, take most of the growth from 1,853. Every measured request stayed below 2,000 cycles. |
 | Mutant M01 survives | After the DVM Complete queue of sal_mbd, M01 removes the refusal of a DVM Complete while four Complete R beats of its cluster are owed, and no test reaches four owed beats. It is marked as a known issue in the table and does not fail `make mutants`. M08 is now caught by stress_mixed_stalled, since coherent_all_ops_random no longer catches it. |
 | Test bound formulas | The progress tests and the DR37 and DR38 tests carry their own copies of the terms of section 6.2, some with the former value of `S` (259), which is stricter than Table 27. They are not yet shared. |
-| Files past 600 lines | sal_tracker_entry.sv has about 800 lines of logic and sal_data_buffer.sv about 840 lines with its assertions. |
+| Files past 600 lines | sal_data_buffer.sv has about 840 lines with its assertions. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 27-cycle bound, counted from the first VALID, to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 39 and the DR3 case at step 57 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
 | Mutant proofs start from zero | The proofs of M02 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size, for the reasons given in `doc/verification.rst` (section 7.2). |
-| Coverage points not reached | Five of 1,449 counted points: one line each in sal_data_buffer, sal_mem_queue and sal_snoop_engine and one branch each in sal_ingress and sal_mbd, which `make coverage` lists in `build/coverage/holes.txt`. Their features are not yet named in `doc/verification.rst`, whose per-file table also predates the split of the tracker table. |
+| Coverage points not reached | Five of 1,449 counted points: one line each in sal_data_buffer, sal_mem_queue and sal_snoop_engine and one branch each in sal_ingress and sal_mbd, which `make coverage` lists in `build/coverage/holes.txt`. Their features are not yet named in `doc/verification.rst`, whose per-file table also predates the splits of the tracker files. |
 | Two-core CI run not repeated | The two-core run of `.ci/run` (51.4 minutes) was made on the tree before the final merge, which added four tests and changed the RTL of five units. The final tree was run on eight cores only. |
