@@ -2,6 +2,7 @@
 +incdir+dv/tb
 dv/tb/sal_tb_if.sv
 dv/tb/sal_tb_pkg.sv
+dv/tests/sal_bound_pkg.sv
 dv/tests/sal_test_pkg.sv
 dv/tests/sal_review_test_pkg.sv
 dv/tests/sal_progress_dvm_test_pkg.sv

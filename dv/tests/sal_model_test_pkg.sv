@@ -6,8 +6,7 @@ package sal_model_test_pkg;
   import sal_pkg::*;
   import sal_tb_pkg::*;
   import sal_test_pkg::*;
-  import sal_progress_dvm_test_pkg::SYNC_WINDOW_CR;
-  import sal_progress_dvm_test_pkg::SYNC_WINDOW_R;
+  import sal_bound_pkg::SYNC_WINDOW;
 
   // ==========================================================================
   // Full-size filter geometry
@@ -1034,16 +1033,12 @@ package sal_model_test_pkg;
   function automatic void check_sync_pair(sal_tb_env env, sal_tb_request first,
                                           sal_tb_request second);
     sal_tb_snoop complete = sync_complete(env, first);
-    bit          r_later;
     longint      later;
-    int          window;
 
     if (complete == null || !complete.cr_taken)
       tb_fail($sformatf("%s got no DVM Complete snoop answer", first.describe()));
-    r_later = first.done_edge > complete.cr_edge;
-    later   = r_later ? first.done_edge : complete.cr_edge;
-    window  = r_later ? SYNC_WINDOW_R : SYNC_WINDOW_CR;
-    if (second.rejected && second.issue_edge + 64'(window) >= later)
+    later = first.done_edge > complete.cr_edge ? first.done_edge : complete.cr_edge;
+    if (second.rejected && second.issue_edge + 64'(SYNC_WINDOW) >= later)
       tb_fail($sformatf(
               "%s was taken at %0d, inside the window before %0d, so the case was not shown",
               second.describe(),

@@ -10,172 +10,14 @@ package sal_progress_dvm_test_pkg;
   import sal_review_test_pkg::new_request;
   import sal_review_test_pkg::wait_issued;
   import sal_review_test_pkg::check_timeout;
-
-  // ==========================================================================
-  // Progress bounds
-  // ==========================================================================
-
-  // Every bound and term below is that of the progress section of the
-  // interface specification (line request bound, hammer conditions, barrier
-  // and DVM bounds), in its notation, and runs from the first VALID of the
-  // request to the handshake of its response.
-
-  // Requester terms of the hammer conditions
-  localparam int HAMMER_LINES = 8;  // K
-  localparam int HAMMER_MEMORY_LINES = 10;  // K_M
-  localparam int HAMMER_SNOOP_LATENCY = 32;  // L_S, AC to CR and last CD beat
-  localparam int HAMMER_MEMORY_LATENCY = 32;  // L_M
-  localparam int HAMMER_OUTSTANDING = 8;  // O
-  localparam int HAMMER_ACK_DELAY = 4;  // L_A
-  localparam int HAMMER_COMPLETE_DELAY = 32;  // L_D, SNP_DVM_SYNC CR to DVM Complete
-
-  localparam int IO_LINE_LIMIT = 1;
-  localparam int DVM_SLOTS = 4;
-
-  // N = (NUM_CLUSTERS - 1) + NUM_IO_PORTS x IO_LINE_LIMIT
-  localparam int PREDECESSORS = (NUM_CLUSTERS - 1) + NUM_IO_PORTS * IO_LINE_LIMIT;
-
-  // t_A = 3 + (NUM_PORTS - 1) + NUM_IO_PORTS
-  localparam int ADMISSION_WAIT = 3 + (NUM_PORTS - 1) + NUM_IO_PORTS;
-
-  // t_W, room for a W job
-  localparam int W_JOB_WAIT = 4;
-
-  // W = 2 x t_A + t_W
-  localparam int REGISTER_WAIT = 2 * ADMISSION_WAIT + W_JOB_WAIT;
-
-  // t_B = t_A + (NUM_PORTS - 1), address register to sal_mbd
-  localparam int MBD_ARRIVAL = ADMISSION_WAIT + (NUM_PORTS - 1);
-
-  // W_B = 2 x t_B + t_W
-  localparam int MBD_REGISTER_WAIT = 2 * MBD_ARRIVAL + W_JOB_WAIT;
-
-  // t_X, sal_mbd answer once its last condition is met
-  localparam int MBD_ANSWER = 8;
-
-  // Second Sync window of section 4.8: t_B - 1 cycles before E when E is the
-  // CR handshake of the DVM Complete snoop, t_B - 2 when it is the R handshake
-  localparam int SYNC_WINDOW_CR = MBD_ARRIVAL - 1;
-  localparam int SYNC_WINDOW_R = MBD_ARRIVAL - 2;
-
-  // Rate of C0 and C1 with a slow C3 against a fast one, in percent
-  localparam int RATE_TOLERANCE = 5;
-
-  typedef struct {
-    int lines;           // K
-    int memory_lines;    // K_M
-    int snoop_latency;   // L_S
-    int memory_latency;  // L_M, read or write
-    int outstanding;     // O
-    int ack_delay;       // L_A
-    int complete_delay;  // L_D
-    bit dvm_traffic;
-  } terms_t;
-
-  function automatic terms_t hammer_terms();
-    terms_t terms;
-    terms.lines          = HAMMER_LINES;
-    terms.memory_lines   = HAMMER_MEMORY_LINES;
-    terms.snoop_latency  = HAMMER_SNOOP_LATENCY;
-    terms.memory_latency = HAMMER_MEMORY_LATENCY;
-    terms.outstanding    = HAMMER_OUTSTANDING;
-    terms.ack_delay      = HAMMER_ACK_DELAY;
-    terms.complete_delay = HAMMER_COMPLETE_DELAY;
-    terms.dvm_traffic    = 1'b1;
-    return terms;
-  endfunction
-
-  // t_S = (K - 1) + 2 + L_S
-  function automatic int snoop_round(terms_t terms);
-    return (terms.lines - 1) + 2 + terms.snoop_latency;
-  endfunction
-
-  // t_Q = L_M + BEATS_PER_LINE
-  function automatic int memory_slot_wait(terms_t terms);
-    return terms.memory_latency + BEATS_PER_LINE;
-  endfunction
-
-  // t_M = (K_M - 1) + 6 + L_M
-  function automatic int memory_access(terms_t terms);
-    return (terms.memory_lines - 1) + 6 + terms.memory_latency;
-  endfunction
-
-  // t_C = t_S, and t_S + DVM_SLOTS + L_S with DVM traffic
-  function automatic int collation_hold(terms_t terms);
-    if (terms.dvm_traffic) return snoop_round(terms) + DVM_SLOTS + terms.snoop_latency;
-    return snoop_round(terms);
-  endfunction
-
-  // S = t_L + max(2 x t_S, L_M) + t_Q + t_M + t_C + 4 x O + L_A with
-  // t_L = 3 + 2 x (K - 1) and t_C = t_S, and with DVM traffic
-  // S_D = S + 3 x (DVM_SLOTS + L_S) + 5
-  function automatic int line_hold(terms_t terms);
-    int filter_op = 3 + 2 * (terms.lines - 1);
-    int snoops_or_memory = 2 * snoop_round(terms);
-    int hold;
-    if (terms.memory_latency > snoops_or_memory) snoops_or_memory = terms.memory_latency;
-    hold = filter_op + snoops_or_memory + memory_slot_wait(terms) + memory_access(terms) +
-        snoop_round(terms) + 4 * terms.outstanding + terms.ack_delay;
-    if (terms.dvm_traffic) hold += 3 * (DVM_SLOTS + terms.snoop_latency) + 5;
-    return hold;
-  endfunction
-
-  // T(0) = W + t_A + (N + 1) x S
-  function automatic int line_bound(terms_t terms);
-    return REGISTER_WAIT + ADMISSION_WAIT + (PREDECESSORS + 1) * line_hold(terms);
-  endfunction
-
-  // T_E = t_A + (N + 1) x S, an earlier line request from its address register
-  function automatic int earlier_line_bound(terms_t terms);
-    return ADMISSION_WAIT + (PREDECESSORS + 1) * line_hold(terms);
-  endfunction
-
-  // T_MB = W_B + max(T_E) + t_X, where earlier is max(T_E), 0 with none
-  function automatic int memory_barrier_bound(int earlier);
-    return MBD_REGISTER_WAIT + earlier + MBD_ANSWER;
-  endfunction
-
-  // T_SB = T_MB + t_Q + t_M
-  function automatic int sync_barrier_bound(terms_t terms, int earlier);
-    return memory_barrier_bound(earlier) + memory_slot_wait(terms) + memory_access(terms);
-  endfunction
-
-  // t_V = 2 x L_S + 8, one DVM snoop round
-  function automatic int dvm_round(terms_t terms);
-    return 2 * terms.snoop_latency + 8;
-  endfunction
-
-  // t_J = (ceil(3 x NUM_CLUSTERS / DVM_SLOTS) - 1) x t_V
-  function automatic int dvm_job_wait(terms_t terms);
-    return ((3 * NUM_CLUSTERS + DVM_SLOTS - 1) / DVM_SLOTS - 1) * dvm_round(terms);
-  endfunction
-
-  // t_R = 4 x O + t_C
-  function automatic int response_wait(terms_t terms);
-    return 4 * terms.outstanding + collation_hold(terms);
-  endfunction
-
-  // t_DVM = t_J + t_V + t_X + t_R
-  function automatic int dvm_time(terms_t terms);
-    return dvm_job_wait(terms) + dvm_round(terms) + MBD_ANSWER + response_wait(terms);
-  endfunction
-
-  // T_DM = 3 x t_B + (j + 1) x t_DVM, j messages of the cluster outstanding
-  // at the first VALID. The R beat of a Sync has the bound for j = 0.
-  function automatic int dvm_message_bound(terms_t terms, int ahead);
-    return 3 * MBD_ARRIVAL + (ahead + 1) * dvm_time(terms);
-  endfunction
-
-  // Sync to the CR of its SNP_DVM_COMPLETE:
-  // 2 x (3 x t_B + t_J + t_V) + L_D + t_X + t_R
-  function automatic int sync_bound(terms_t terms);
-    return 2 * (3 * MBD_ARRIVAL + dvm_job_wait(terms) + dvm_round(terms)) + terms.complete_delay +
-        MBD_ANSWER + response_wait(terms);
-  endfunction
+  import sal_bound_pkg::*;
 
   // ==========================================================================
   // Constants
   // ==========================================================================
+
+  // Rate of C0 and C1 with a slow C3 against a fast one, in percent
+  localparam int RATE_TOLERANCE = 5;
 
   localparam bit [7:0] BARRIER_ID = 8'h48;
 
@@ -414,7 +256,7 @@ package sal_progress_dvm_test_pkg;
     terms.memory_lines = SLOW_LINES + SHARED_LINES;
     terms.outstanding  = IO_OUTSTANDING;
     terms.dvm_traffic  = 1'b0;
-    result.bound       = line_bound(terms);
+    result.bound       = line_bound(terms, 0);
     start(env);
     env.memory.fast             = 1'b1;
     env.memory.fast_latency_max = HAMMER_MEMORY_LATENCY;
@@ -609,7 +451,7 @@ package sal_progress_dvm_test_pkg;
 
   task automatic independence_phase(sal_tb_env env, bit messages, output independence_t result);
     sal_message_stream stream = new(env);
-    terms_t            terms = hammer_terms();
+    terms_t            terms = hammer_terms(1'b1);
     int                sync_r_bound;
     int                sync_end_bound;
     longint            io_worst = 0;
@@ -799,7 +641,7 @@ package sal_progress_dvm_test_pkg;
     terms.memory_lines   = POOL_LINES + OWN_WRITES;
     terms.memory_latency = POSTED_LATENCY;
     terms.dvm_traffic    = 1'b0;
-    bound                = sync_barrier_bound(terms, earlier_line_bound(terms));
+    bound                = sync_barrier_bound(terms, entered_line_bound(terms, 0));
     start(env);
     env.transact(env.cluster[3].make_request(OP_READ_SHARED, OPEN_LINE));
     env.memory.fast              = 1'b1;
@@ -894,7 +736,7 @@ package sal_progress_dvm_test_pkg;
     sal_tb_snoop   complete;
     sal_tb_snoop   forwarded;
     sal_tb_request reply;
-    terms_t        terms = hammer_terms();
+    terms_t        terms = hammer_terms(1'b1);
     int            sync_r_bound;
     int            sync_end_bound;
     longint        last_read;

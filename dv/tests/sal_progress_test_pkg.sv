@@ -21,114 +21,20 @@ package sal_progress_test_pkg;
   import sal_review_test_pkg::wait_dvm_complete_queued;
   import sal_review_test_pkg::SYNC_ID;
   import sal_error_test_pkg::holder_answers;
+  import sal_bound_pkg::*;
 
   // ==========================================================================
   // Progress bound
   // ==========================================================================
 
-  // Every bound runs from the first VALID of a request to its response
-  // handshake, as the Salado-HN Interface Specification gives it in section
-  // 6.2 and Tables 27 and 28. With K lines in use, K_M of them with memory
-  // traffic, O outstanding requests of one port and m requests of its own
-  // port whose line release a request waits for through rule R6:
-  //
-  //   t_A  = 3 + (NUM_PORTS - 1) + NUM_IO_PORTS                admission
-  //   t_W  = 4                                                 room for a W job
-  //   W    = 2 x t_A + t_W                                     before the register
-  //   t_L  = 3 + 2 x (K - 1)                                   filter op
-  //   t_S  = (K - 1) + 2 + L_S                                 snoop round
-  //   t_Q  = L_M + BEATS_PER_LINE                              memory-port slot
-  //   t_M  = (K_M - 1) + 6 + L_M                               memory access
-  //   t_C  = t_S                                               collation hold
-  //   S    = t_L + max(2 x t_S, L_M) + t_Q + t_M + t_C + 4 x O + L_A
-  //   N    = (NUM_CLUSTERS - 1) + NUM_IO_PORTS x IO_LINE_LIMIT
-  //   T(m) = W + t_A + m x (t_A + (N + 1) x S) + (N + 1) x S
-  //   T_DC = 3 x t_A + 2 x t_X                                 DVM Complete
-  //
-  // The testbench takes m from the ports: the earlier requests of the port to
-  // the line still open at the first VALID, or the m of the request ahead in
-  // the port's register plus those (hold_rank of the request).
-  //
-  // Hammer conditions (section 6.3): K = 8, K_M = 10, O = 8, L_S = L_M = 32
-  // and L_A = 4 give S = 259, T(0) = 1,853, T(1) = 3,678 and T(2) = 5,503
-  // cycles, against the 2,000-cycle requirement.
-
-  localparam int IO_LINE_LIMIT = 1;
-  localparam int SNOOP_LATENCY = 32;
-  localparam int MEMORY_LATENCY = 32;
-  localparam int ACK_DELAY = 4;
-  localparam int W_ROOM_WAIT = 4;
-  localparam int MBD_ANSWER = 8;
-  localparam int HAMMER_LINES = 8;
-  localparam int HAMMER_MEMORY_LINES = 10;
-  localparam int HAMMER_OUTSTANDING = 8;
-  localparam int HAMMER_LIMIT = 2000;
-  localparam int HAMMER_SERVICE = 259;
-  localparam int HAMMER_BOUND[3] = '{1853, 3678, 5503};
-
   // Memory R data to the first R beat of an unloaded response
   localparam int FORWARD_LATENCY = 3;
 
-  function automatic int max_of(int first, int second);
-    return first > second ? first : second;
-  endfunction
-
-  function automatic int admission_wait();
-    return 3 + (NUM_PORTS - 1) + NUM_IO_PORTS;
-  endfunction
-
-  function automatic int register_wait();
-    return 2 * admission_wait() + W_ROOM_WAIT;
-  endfunction
-
-  function automatic int snoop_round(int lines);
-    return (lines - 1) + 2 + SNOOP_LATENCY;
-  endfunction
-
-  function automatic int collation_hold(int lines);
-    return snoop_round(lines);
-  endfunction
-
-  function automatic int service_time(int lines, int memory_lines, int outstanding);
-    int lookup = 3 + 2 * (lines - 1);
-    int slot_wait = MEMORY_LATENCY + BEATS_PER_LINE;
-    int memory_access = (memory_lines - 1) + 6 + MEMORY_LATENCY;
-    int snoops_or_write = max_of(2 * snoop_round(lines), MEMORY_LATENCY);
-    return lookup + snoops_or_write + slot_wait + memory_access + collation_hold(lines) +
-        4 * outstanding + ACK_DELAY;
-  endfunction
-
-  function automatic int predecessors();
-    return (NUM_CLUSTERS - 1) + NUM_IO_PORTS * IO_LINE_LIMIT;
-  endfunction
-
-  function automatic int line_bound(int held_behind, int lines, int memory_lines, int outstanding);
-    int line_rounds = (predecessors() + 1) * service_time(lines, memory_lines, outstanding);
-    return register_wait() + admission_wait() + held_behind * (admission_wait() + line_rounds) +
-        line_rounds;
-  endfunction
-
-  function automatic int request_bound(sal_tb_request request, int lines, int memory_lines,
-                                       int outstanding);
-    return line_bound(request.hold_rank, lines, memory_lines, outstanding);
-  endfunction
-
-  function automatic int dvm_complete_bound();
-    return 3 * admission_wait() + 2 * MBD_ANSWER;
-  endfunction
-
-  // The formulas must give the values of Tables 27 and 28
-  function automatic void check_bound_formula();
-    int service = service_time(HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING);
-    if (service != HAMMER_SERVICE)
-      tb_fail($sformatf("the bound formula gives S = %0d for the hammer terms, not %0d", service,
-                        HAMMER_SERVICE));
-    for (int held_behind = 0; held_behind < 3; held_behind++) begin
-      int bound = line_bound(held_behind, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING);
-      if (bound != HAMMER_BOUND[held_behind])
-        tb_fail($sformatf("the bound formula gives T(%0d) = %0d for the hammer terms, not %0d",
-                          held_behind, bound, HAMMER_BOUND[held_behind]));
-    end
+  // m of a request is hold_rank, the earlier requests of its port to the
+  // line still open at its first VALID, or the m of the request ahead in the
+  // port's register plus those
+  function automatic int request_bound(sal_tb_request request, terms_t terms);
+    return line_bound(terms, request.hold_rank);
   endfunction
 
   // ==========================================================================
@@ -208,13 +114,13 @@ package sal_progress_test_pkg;
   endfunction
 
   // Line requests only, because barriers and DVM have bounds of their own
-  function automatic void tally_ports(sal_tb_env env, progress_tally tally, int lines,
-                                      int memory_lines, int outstanding, int limit);
+  function automatic void tally_ports(sal_tb_env env, progress_tally tally, terms_t terms,
+                                      int limit);
     for (int index = 0; index < NUM_PORTS; index++)
     foreach (env.port[index].done_log[position]) begin
       sal_tb_request request = env.port[index].done_log[position];
       if (is_mbd_op(request.opcode)) continue;
-      tally.add(request, request_bound(request, lines, memory_lines, outstanding), limit);
+      tally.add(request, request_bound(request, terms), limit);
     end
   endfunction
 
@@ -226,9 +132,10 @@ package sal_progress_test_pkg;
     line_t         lines          [$];
     line_t         no_snoop_lines [$];
     progress_tally tally;
-    int            bound = line_bound(0, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING);
+    terms_t        terms = hammer_terms();
+    int            bound = line_bound(terms, 0);
 
-    check_bound_formula();
+    check_tables();
     tally = new(broadcast ? "HAMMER_BROADCAST" : "HAMMER");
     for (int index = 0; index < 8; index++) lines.push_back(34'h0_9000 + 34'(index));
     for (int index = 0; index < 2; index++) no_snoop_lines.push_back(34'h0_9800 + 34'(index));
@@ -244,7 +151,7 @@ package sal_progress_test_pkg;
       env.cluster[cluster].line_set       = lines;
       env.cluster[cluster].issue_percent  = 50;
       env.cluster[cluster].store_percent  = 20;
-      env.cluster[cluster].ack_delay_max  = ACK_DELAY;
+      env.cluster[cluster].ack_delay_max  = HAMMER_ACK_DELAY;
       env.cluster[cluster].keep_snoop_log = 1'b0;
     end
     for (int index = 0; index < NUM_IO_PORTS; index++) begin
@@ -263,9 +170,8 @@ package sal_progress_test_pkg;
     env.set_traffic(1'b0);
     env.wait_idle();
 
-    tally_ports(env, tally, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING, HAMMER_LIMIT);
-    tally.report(bound, line_bound(tally.highest_rank, HAMMER_LINES, HAMMER_MEMORY_LINES,
-                                   HAMMER_OUTSTANDING));
+    tally_ports(env, tally, terms, HAMMER_LIMIT);
+    tally.report(bound, line_bound(terms, tally.highest_rank));
     env.finish();
   endtask
 
@@ -313,7 +219,7 @@ package sal_progress_test_pkg;
     foreach (requests[index]) env.wait_acked(requests[index], 20000);
 
     // One line, memory for it alone, at most three requests of a port
-    foreach (requests[index]) tally.add(requests[index], request_bound(requests[index], 1, 1, 3),
+    foreach (requests[index]) tally.add(requests[index], request_bound(requests[index], line_terms(1, 1, 3)),
                                         HAMMER_LIMIT);
 
     // Return every copy so the next round starts from two holders
@@ -331,14 +237,15 @@ package sal_progress_test_pkg;
     env.memory.write_latency_max = 28;
     env.set_snoop_delay(24, 24);
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      env.cluster[cluster].ack_delay_min  = ACK_DELAY;
-      env.cluster[cluster].ack_delay_max  = ACK_DELAY;
+      env.cluster[cluster].ack_delay_min  = HAMMER_ACK_DELAY;
+      env.cluster[cluster].ack_delay_max  = HAMMER_ACK_DELAY;
       env.cluster[cluster].keep_snoop_log = 1'b0;
     end
     start(env);
     for (int round = 0; round < 16; round++)
       held_io_round(env, round, 34'h1_2000 + 34'(round * 5), tally);
-    tally.report(line_bound(0, 1, 1, 3), line_bound(tally.highest_rank, 1, 1, 3));
+    tally.report(line_bound(line_terms(1, 1, 3), 0),
+                 line_bound(line_terms(1, 1, 3), tally.highest_rank));
     if (tally.count[2] == 0) tb_fail("no I/O request was held");
     env.finish();
   endtask
@@ -355,11 +262,12 @@ package sal_progress_test_pkg;
     line_t         cluster_lines [$];
     line_t         io_lines      [$];
     progress_tally tally = new("HOT_LINE_IO_STORM");
-    int            bound = line_bound(0, HAMMER_LINES, HAMMER_LINES, HAMMER_OUTSTANDING);
+    terms_t        terms = line_terms(HAMMER_LINES, HAMMER_LINES, HAMMER_OUTSTANDING);
+    int            bound = line_bound(terms, 0);
     int            hot_requests = 0;
     int            ranked = 0;
 
-    check_bound_formula();
+    check_tables();
     cluster_lines.push_back(hot_line);
     for (int index = 1; index < 8; index++) cluster_lines.push_back(hot_line + line_t'(index));
     io_lines = cluster_lines;
@@ -379,7 +287,7 @@ package sal_progress_test_pkg;
       env.cluster[cluster].line_set       = cluster_lines;
       env.cluster[cluster].issue_percent  = 50;
       env.cluster[cluster].store_percent  = 20;
-      env.cluster[cluster].ack_delay_max  = ACK_DELAY;
+      env.cluster[cluster].ack_delay_max  = HAMMER_ACK_DELAY;
       env.cluster[cluster].keep_snoop_log = 1'b0;
     end
     for (int index = 0; index < NUM_IO_PORTS; index++) begin
@@ -396,14 +304,13 @@ package sal_progress_test_pkg;
     env.set_traffic(1'b0);
     env.wait_idle();
 
-    tally_ports(env, tally, HAMMER_LINES, HAMMER_LINES, HAMMER_OUTSTANDING, HAMMER_LIMIT);
+    tally_ports(env, tally, terms, HAMMER_LIMIT);
     for (int io = 0; io < NUM_IO_PORTS; io++)
     foreach (env.io[io].done_log[position]) begin
       if (env.io[io].done_log[position].line == hot_line) hot_requests++;
       if (env.io[io].done_log[position].hold_rank > 0) ranked++;
     end
-    tally.report(bound, line_bound(tally.highest_rank, HAMMER_LINES, HAMMER_LINES,
-                                   HAMMER_OUTSTANDING));
+    tally.report(bound, line_bound(terms, tally.highest_rank));
     $display("HOT_LINE_IO_STORM hot_io_requests=%0d held_io_requests=%0d highest_rank=%0d",
              hot_requests, ranked, tally.highest_rank);
     if (tally.count[0] == 0 || tally.count[1] == 0 || tally.count[2] == 0)
@@ -423,7 +330,7 @@ package sal_progress_test_pkg;
     progress_tally tally = new("HELD_PORT_WAIT");
     sal_tb_request measured_all[$];
 
-    check_bound_formula();
+    check_tables();
     slow_answers(env);
     start(env);
     settle(env);
@@ -445,7 +352,7 @@ package sal_progress_test_pkg;
       env.set_snoop_delay(28, 28);
       two_quiet_holders(env, line_a);
       two_quiet_holders(env, line_b);
-      env.set_snoop_delay(SNOOP_LATENCY - 2, SNOOP_LATENCY - 2);
+      env.set_snoop_delay(HAMMER_SNOOP_LATENCY - 2, HAMMER_SNOOP_LATENCY - 2);
       reads_before = memory_reads_of(env, line_a);
       line_a_reads = 0;
       fill_line(env, line_a, 0, 1, 0, fill_a);
@@ -491,7 +398,7 @@ package sal_progress_test_pkg;
                           measured.hold_rank));
 
       // Two lines with memory traffic, four requests of a port at most
-      foreach (all[index]) tally.add(all[index], request_bound(all[index], 2, 2, 4), 0);
+      foreach (all[index]) tally.add(all[index], request_bound(all[index], line_terms(2, 2, 4)), 0);
       measured_all.push_back(measured);
       tb_note($sformatf(
               "round %0d: B1 valid %0d, handshake %0d, answered %0d, A1 released %0d",
@@ -516,9 +423,10 @@ package sal_progress_test_pkg;
         worst_before = measured_all[index].issue_edge - measured_all[index].addr_valid_edge;
       end
       $display("HELD_PORT_WAIT max_from_valid=%0d before_handshake=%0d bound=%0d", worst,
-               worst_before, line_bound(1, 2, 2, 4));
+               worst_before, line_bound(line_terms(2, 2, 4), 1));
     end
-    tally.report(line_bound(0, 2, 2, 4), line_bound(tally.highest_rank, 2, 2, 4));
+    tally.report(line_bound(line_terms(2, 2, 4), 0),
+                 line_bound(line_terms(2, 2, 4), tally.highest_rank));
     env.finish();
   endtask
 
@@ -614,7 +522,8 @@ package sal_progress_test_pkg;
 
       // The first R beat goes out after the wait
       waited = plain.first_r_valid_edge - data_edge;
-      limit  = collation_hold(lines) + 4 * (outstanding - 1) + FORWARD_LATENCY;
+      limit  = collation_hold(line_terms(lines, lines, outstanding)) +
+          responses_ahead(outstanding - 1) + FORWARD_LATENCY;
       tb_note($sformatf(
               "round %0d: memory data at %0d, first R VALID at %0d, %0d responses of C0 open",
               round,
@@ -629,7 +538,7 @@ package sal_progress_test_pkg;
       end
       if (waited > longint'(limit))
         tb_fail($sformatf(
-                "%s waited %0d cycles from its memory data to its first R beat, above t_C + 4 x %0d + %0d = %0d",
+                "%s waited %0d cycles from its memory data to its first R beat, above t_C + t_O(%0d) + %0d = %0d",
                 plain.describe(),
                 waited,
                 outstanding - 1,
@@ -643,7 +552,7 @@ package sal_progress_test_pkg;
     end
 
     $display("COLLATION_HOLDS_R max_wait=%0d limit=%0d collation_hold=%0d rounds_reached=%0d",
-             worst, worst_limit, collation_hold(count + 1), reached);
+             worst, worst_limit, collation_hold(line_terms(count + 1, count + 1, 1)), reached);
     if (reached == 0)
       tb_fail("no ReadShared found a ReadUnique of C0 waiting for collation, case not reached");
     env.finish();
@@ -659,7 +568,7 @@ package sal_progress_test_pkg;
   // once. The DVM Complete must be handshaken within t_A of its first VALID
   // and answered within T_DC.
   task automatic test_dvm_complete_behind_held(sal_tb_env env);
-    int            bound = dvm_complete_bound();
+    int            bound = dvm_complete_bound(hammer_terms(1'b1), 0);
     line_t         line = 34'h0_E600;
     sal_tb_request fill                            [$];
     sal_tb_request write;
@@ -734,13 +643,13 @@ package sal_progress_test_pkg;
     from_valid   = complete.done_edge - complete.addr_valid_edge;
     $display(
         "DVM_COMPLETE_BEHIND_HELD to_handshake=%0d t_A=%0d from_valid=%0d sync_to_complete=%0d bound=%0d",
-        to_handshake, admission_wait(), from_valid, finish_snoop.valid_edge - sync.issue_edge,
+        to_handshake, ADMISSION_WAIT, from_valid, finish_snoop.valid_edge - sync.issue_edge,
         bound);
-    if (to_handshake > longint'(admission_wait()))
+    if (to_handshake > longint'(ADMISSION_WAIT))
       tb_fail($sformatf(
               "the DVM Complete of C0 was handshaken %0d cycles after its first VALID, above t_A = %0d",
               to_handshake,
-              admission_wait()
+              ADMISSION_WAIT
               ));
     if (from_valid > longint'(bound))
       tb_fail($sformatf(

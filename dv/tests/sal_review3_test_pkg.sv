@@ -15,11 +15,10 @@ package sal_review3_test_pkg;
   import sal_review_test_pkg::wait_issued;
   import sal_review_test_pkg::check_timeout;
   import sal_system_test_pkg::payload;
-  import sal_progress_dvm_test_pkg::terms_t;
-  import sal_progress_dvm_test_pkg::hammer_terms;
-  import sal_progress_dvm_test_pkg::dvm_message_bound;
-  import sal_progress_dvm_test_pkg::SYNC_WINDOW_CR;
-  import sal_progress_dvm_test_pkg::SYNC_WINDOW_R;
+  import sal_bound_pkg::terms_t;
+  import sal_bound_pkg::hammer_terms;
+  import sal_bound_pkg::dvm_message_bound;
+  import sal_bound_pkg::SYNC_WINDOW;
 
   // ==========================================================================
   // Constants
@@ -187,19 +186,17 @@ package sal_review3_test_pkg;
   // first Sync's DVM Complete CR and R handshake must be refused
   function automatic void expect_refused(sal_tb_request first, sal_tb_snoop complete,
                                          sal_tb_request second);
-    bit r_later = first.done_edge > complete.cr_edge;
-    longint later = r_later ? first.done_edge : complete.cr_edge;
-    int window = r_later ? SYNC_WINDOW_R : SYNC_WINDOW_CR;
+    longint later = first.done_edge > complete.cr_edge ? first.done_edge : complete.cr_edge;
     tb_note($sformatf(
             "DVM Complete CR at %0d, first Sync R at %0d, second Sync taken at %0d",
             complete.cr_edge,
             first.done_edge,
             second.issue_edge
             ));
-    if (second.issue_edge + 64'(window) >= later)
+    if (second.issue_edge + 64'(SYNC_WINDOW) >= later)
       tb_fail($sformatf(
               "the second Sync was taken inside the %0d-cycle window, so the case was not shown",
-              window
+              SYNC_WINDOW
               ));
     if (second.read_resp.resp != RESP_SLVERR)
       tb_fail($sformatf("%s accepted while the first Sync still counted", second.describe()));
@@ -267,7 +264,7 @@ package sal_review3_test_pkg;
     env.cluster[0].submit(second);
     wait_issued(env, second);
     if (first.done) tb_fail("the first Sync was answered before the second was taken");
-    env.wait_edges(SYNC_SETTLE + SYNC_WINDOW_R);
+    env.wait_edges(SYNC_SETTLE + SYNC_WINDOW);
     env.port[0].r_ready_percent = 100;
     env.wait_acked(first);
     env.wait_acked(second);
@@ -424,7 +421,7 @@ package sal_review3_test_pkg;
     line_t         lines       [$];
     sal_tb_request takes       [$];
     sal_tb_request message;
-    terms_t        terms = hammer_terms();
+    terms_t        terms = hammer_terms(1'b1);
     int            bound;
     longint        wait_cycles;
     string         outcome;

@@ -19,19 +19,11 @@ package sal_review4_test_pkg;
   import sal_error_test_pkg::ADDR_NONE;
   import sal_progress_test_pkg::keep_requests;
   import sal_progress_test_pkg::FORWARD_LATENCY;
-  import sal_progress_test_pkg::HAMMER_LINES;
-  import sal_progress_test_pkg::HAMMER_MEMORY_LINES;
-  import sal_progress_test_pkg::HAMMER_OUTSTANDING;
+  import sal_bound_pkg::*;
 
   // ==========================================================================
   // Constants
   // ==========================================================================
-
-  localparam int MEMORY_LATENCY = 32;  // L_M, AR to the last R beat
-  localparam int ACK_DELAY = 4;  // L_A
-
-  // Second Sync window of section 4.8, t_B - 2 before either end event
-  localparam int SYNC_WINDOW = 16;
 
   // Ready response behind started ones
   localparam line_t GAP_BASE = 34'h0_A000;
@@ -65,86 +57,6 @@ package sal_review4_test_pkg;
   localparam line_t PASSING_PAYLOAD = 34'h1_4000;
   localparam line_t ALONE_PAYLOAD = 34'h1_4100;
   localparam int PASS_DELAY = 40;
-
-  // ==========================================================================
-  // Line request bound
-  // ==========================================================================
-
-  // Section 6.2 with the hammer terms: K = 8, K_M = 10, L_S = L_M = 32,
-  // O = 8 and L_A = 4 give S = 576 and T(0), T(1), T(2) of Table 28.
-  localparam int SNOOP_LATENCY = 32;
-  localparam int IO_LINE_LIMIT = 1;
-  localparam int HAMMER_SERVICE = 576;
-  localparam int HAMMER_BOUND[3] = '{4130, 8174, 12218};
-
-  // Bank waits b_W and b_R
-  localparam int WRITE_BANK_WAIT = NUM_PORTS + NUM_CLUSTERS + 2;
-  localparam int READ_BANK_WAIT = NUM_PORTS + 2 - 1;
-
-  function automatic int larger(int first, int second);
-    return first > second ? first : second;
-  endfunction
-
-  // t_A
-  function automatic int admission_wait();
-    return 3 + (NUM_PORTS - 1) + NUM_IO_PORTS;
-  endfunction
-
-  // t_Q
-  function automatic int slot_wait();
-    return MEMORY_LATENCY + BEATS_PER_LINE + READ_BANK_WAIT + 1;
-  endfunction
-
-  // t_K
-  function automatic int line_write();
-    return BEATS_PER_LINE * WRITE_BANK_WAIT;
-  endfunction
-
-  // t_C for a response whose hold ends after the given time
-  function automatic int hold_time(int wait_for_data);
-    return wait_for_data + line_write() + BEATS_PER_LINE * READ_BANK_WAIT;
-  endfunction
-
-  // S
-  function automatic int service_time(int lines, int memory_lines, int outstanding);
-    int filter_op = 3 + 2 * (lines - 1);
-    int snoop_round = (lines - 1) + 2 + SNOOP_LATENCY;
-    int memory_access = (BEATS_PER_LINE + READ_BANK_WAIT) * (memory_lines - 1) + 7 +
-        READ_BANK_WAIT + MEMORY_LATENCY;
-    int other_responses = outstanding * (BEATS_PER_LINE + READ_BANK_WAIT);
-    return filter_op + larger(
-        2 * snoop_round, MEMORY_LATENCY
-    ) + line_write() + slot_wait() + memory_access + hold_time(
-        larger(snoop_round, MEMORY_LATENCY)
-    ) + other_responses + ACK_DELAY;
-  endfunction
-
-  // T(m) = W + t_A + t_Q + m x (t_A + (N + 1) x S) + (N + 1) x S
-  function automatic int bound_of(int held_behind, int lines, int memory_lines, int outstanding);
-    int predecessors = (NUM_CLUSTERS - 1) + NUM_IO_PORTS * IO_LINE_LIMIT;
-    int line_rounds = (predecessors + 1) * service_time(lines, memory_lines, outstanding);
-    int register_wait = 2 * admission_wait() + BEATS_PER_LINE + WRITE_BANK_WAIT;
-    return register_wait + admission_wait() + slot_wait() +
-        held_behind * (admission_wait() + line_rounds) + line_rounds;
-  endfunction
-
-  function automatic void check_hammer_bound();
-    int service = service_time(HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING);
-    if (service != HAMMER_SERVICE)
-      tb_fail($sformatf("the bound formula gives S = %0d, not %0d", service, HAMMER_SERVICE));
-    for (int held_behind = 0; held_behind < 3; held_behind++)
-    if (bound_of(
-            held_behind, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING
-        ) != HAMMER_BOUND[held_behind])
-      tb_fail($sformatf(
-              "the bound formula gives T(%0d) = %0d, not %0d",
-              held_behind,
-              bound_of(
-                  held_behind, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING
-              ),
-              HAMMER_BOUND[held_behind]
-              ));
-  endfunction
 
   // ==========================================================================
   // Helpers
@@ -205,7 +117,7 @@ package sal_review4_test_pkg;
     env.memory.fast                = 1'b1;
     env.memory.fast_latency_min    = 1;
     env.memory.fast_latency_max    = FIRST_BEAT_LATENCY;
-    env.memory.beat_spread_latency = MEMORY_LATENCY;
+    env.memory.beat_spread_latency = HAMMER_MEMORY_LATENCY;
     env.memory.beat_spread_percent = SPREAD_PERCENT;
     start(env);
     settle(env);
@@ -251,8 +163,8 @@ package sal_review4_test_pkg;
           if (started[other]) started_ahead++;
           else ready_ahead++;
         end
-        limit = FORWARD_LATENCY + WRITE_BANK_WAIT + hold_time(MEMORY_LATENCY) + READ_BANK_WAIT +
-            (BEATS_PER_LINE + READ_BANK_WAIT) * ready_ahead;
+        limit = FORWARD_LATENCY + WRITE_BANK_WAIT + data_hold(HAMMER_MEMORY_LATENCY) +
+            READ_BANK_WAIT + responses_ahead(ready_ahead);
         measured++;
         if (started_ahead != 0) reached++;
         if (started_ahead > worst_started) worst_started = started_ahead;
@@ -370,7 +282,7 @@ package sal_review4_test_pkg;
     for (int index = 0; index < HAMMER_LINES; index++) lines.push_back(STORM_BASE + line_t'(index));
     for (int index = 0; index < HAMMER_MEMORY_LINES - HAMMER_LINES; index++)
       no_snoop_lines.push_back(STORM_NO_SNOOP_BASE + line_t'(index));
-    check_hammer_bound();
+    check_tables();
     storm_weights(env);
 
     env.memory.fast              = 1'b1;
@@ -383,7 +295,7 @@ package sal_review4_test_pkg;
       env.cluster[cluster].issue_percent      = 100;
       env.cluster[cluster].store_percent      = 50;
       env.cluster[cluster].clean_data_percent = 100;
-      env.cluster[cluster].ack_delay_max      = ACK_DELAY;
+      env.cluster[cluster].ack_delay_max      = HAMMER_ACK_DELAY;
       env.cluster[cluster].keep_snoop_log     = 1'b0;
     end
     for (int index = 0; index < NUM_IO_PORTS; index++) begin
@@ -417,7 +329,7 @@ package sal_review4_test_pkg;
         if (request.addr_valid_edge < 0)
           tb_fail($sformatf("%s has no first VALID", request.describe()));
         took  = request.done_edge - request.addr_valid_edge;
-        bound = bound_of(request.hold_rank, HAMMER_LINES, HAMMER_MEMORY_LINES, HAMMER_OUTSTANDING);
+        bound = line_bound(hammer_terms(), request.hold_rank);
         counted++;
         if (took > worst) begin
           worst       = took;
