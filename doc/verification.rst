@@ -655,9 +655,10 @@ Table 8 gives the port events of ``event_cg``.
 -----------
 
 Table 9 gives the figures of the last run of ``make coverage``, made on the
-design at full size in a CI run of the 100 runs of the test list, all passing
-but the known issue ``held_port_wait``, with the exclusions of Table 6
-applied. All 139 cover points were hit.
+design at full size in a CI run of the 110 runs of the test list before
+``dvm_complete_queue_full`` was added, all passing but the known issue
+``bandwidth_with_writebacks``, with the exclusions of Table 6 applied. All 139
+cover points were hit.
 
 .. list-table:: Table 9. Line and branch coverage per file
    :header-rows: 1
@@ -667,22 +668,25 @@ applied. All 139 cover points were hit.
      - Lines hit
      - Branches hit
    * - ``sal_data_buffer.sv``
-     - 40 of 40
-     - 40 of 40
+     - 65 of 66
+     - 64 of 64
    * - ``sal_data_r_stream.sv``
-     - 12 of 12
+     - 13 of 13
      - 48 of 48
+   * - ``sal_data_slot_arbiter.sv``
+     - 5 of 5
+     - 10 of 10
    * - ``sal_ingress.sv``
-     - 56 of 56
-     - 38 of 38
+     - 61 of 61
+     - 43 of 44
    * - ``sal_mbd.sv``
-     - 52 of 52
+     - 61 of 61
      - 57 of 58
    * - ``sal_mbd_dvm.sv``
-     - 36 of 36
-     - 62 of 62
+     - 32 of 32
+     - 58 of 58
    * - ``sal_mem_port.sv``
-     - 30 of 30
+     - 29 of 29
      - 48 of 48
    * - ``sal_mem_queue.sv``
      - 23 of 24
@@ -691,8 +695,8 @@ applied. All 139 cover points were hit.
      - 19 of 19
      - 24 of 24
    * - ``sal_snoop_engine.sv``
-     - 39 of 40
-     - 78 of 78
+     - 45 of 46
+     - 84 of 84
    * - ``sal_snoop_filter_bank.sv``
      - 41 of 41
      - 66 of 66
@@ -700,55 +704,94 @@ applied. All 139 cover points were hit.
      - 8 of 8
      - 18 of 18
    * - ``sal_tracker_alloc.sv``
-     - 27 of 27
-     - 18 of 18
+     - 32 of 32
+     - 20 of 20
+   * - ``sal_tracker_buffer.sv``
+     - 10 of 10
+     - 10 of 10
    * - ``sal_tracker_entry.sv``
      - 22 of 22
-     - 122 of 122
+     - 124 of 124
+   * - ``sal_tracker_error.sv``
+     - 5 of 5
+     - 6 of 6
    * - ``sal_tracker_issue.sv``
-     - 35 of 35
-     - 32 of 32
+     - 36 of 36
+     - 34 of 34
    * - ``sal_tracker_pick.sv``
      - 3 of 3
      - 2 of 2
    * - ``sal_tracker_place.sv``
      - 21 of 21
      - 18 of 18
+   * - ``sal_tracker_sched.sv``
+     - 15 of 15
+     - 10 of 10
+   * - ``sal_tracker_slot.sv``
+     - 8 of 8
+     - 28 of 28
    * - ``sal_tracker_table.sv``
-     - 47 of 47
-     - 44 of 44
+     - 25 of 25
+     - 6 of 6
    * - ``common/``, six files
      - 23 of 23
      - 44 of 44
    * - Total
-     - 534 of 536 (99.6%)
-     - 779 of 780 (99.9%)
+     - 602 of 605 (99.5%)
+     - 842 of 844 (99.8%)
 
 ``sal_home_node.sv``, ``sal_snoop_filter.sv`` and the packages hold no
 statement blocks of their own and do not appear. Table 10 lists the points
-that no test reaches, with the feature each belongs to.
+that no test reaches. The condition of each was read from the annotated
+source of the hole line and its neighbours only.
 
 .. list-table:: Table 10. Points not reached
    :header-rows: 1
-   :widths: 26 74
+   :widths: 18 8 37 37
 
-   * - Point
-     - Feature
-   * - ``sal_mbd.sv``, B output held
-     - A barrier or refused-request B from ``sal_mbd`` that finds its B
-       channel stalled. ``barrier_b_backpressure`` stalls every B at random
-       and also holds the B of a write while the AW half of a second barrier
-       is refused, and does not reach it.
-   * - ``sal_mem_queue.sv``, wait moved to a write as it issues
-     - A request that waits in a memory port queue behind a queued write of
-       its line, when that write leaves. ``memport_write_chain`` chains two
-       I/O writes and a read of one line behind a held B, but the second
-       write keeps its line until it leaves the port, so the read never
-       queues behind it.
-   * - ``sal_snoop_engine.sv``, job with no targets
-     - A snoop job that reaches the engine with no target left, as when its
-       only target leaves the domain between the decision and the issue
-       (interface specification, section 10.3).
+   * - File
+     - Kind
+     - Condition
+     - Why no test reaches it
+   * - ``sal_data_buffer.sv``
+     - Line
+     - A reader of the line buffer (an R stream or the W data of a memory
+       port) that has waited at least one cycle for its bank slot asks for
+       another beat before it is granted. The wait count that the bank wait
+       check keeps for the reader (``wait_r``) then restarts.
+     - Every reader in the tests keeps asking for the same beat until its
+       slot comes, as section 6.2 expects of a burst read in increasing beat
+       order.
+   * - ``sal_ingress.sv``
+     - Branch
+     - The barrier and DVM register of the ingress holds a request while
+       sal_mbd is not ready to take it, and no new request is loaded.
+     - No test of the list finds sal_mbd not ready. ``dvm_complete_queue_full``
+       keeps a DVM Complete waiting in the sal_mbd register of C0 while other
+       ports send barriers and DVM messages, but it was added after this run
+       and its coverage has not been measured.
+   * - ``sal_mbd.sv``
+     - Branch
+     - A barrier or refused-request B from sal_mbd is held because its B
+       output is not free.
+     - ``barrier_b_backpressure`` stalls every B at random and holds the B
+       of a write while the AW half of a second barrier is refused, and the
+       does not reach it.
+   * - ``sal_mem_queue.sv``
+     - Line
+     - A request in a memory port queue waits behind a queued write of its
+       line in a slot that issues in that cycle, so its wait moves to the B
+       of the issued write.
+     - ``memport_write_chain`` chains two I/O writes and a read of one line
+       behind a held B, but the second write keeps its line until it leaves
+       the port, so the read never queues behind it.
+   * - ``sal_snoop_engine.sv``
+     - Line
+     - A snoop job reaches the engine with no target left and is done at
+       once, as when its only target leaves the domain between the decision
+       and the issue (interface specification, section 10.3).
+     - No test clears the enable of the only holder in the few cycles
+       between the filter lookup of a request and its snoop job.
 
 7 Mutant equivalence proofs
 ===========================
