@@ -210,6 +210,7 @@ package sal_progress_dvm_test_pkg;
   localparam line_t OWN_BASE = 34'h0_F300;
   localparam int OWN_WRITES = 4;
   localparam int STREAM_ROUNDS = 4;
+  localparam int STREAM_ATTEMPTS = 16;
   localparam int POSTED_LATENCY = 250;
   localparam int STREAM_WARMUP = 600;
 
@@ -794,6 +795,7 @@ package sal_progress_dvm_test_pkg;
     terms_t           terms = hammer_terms();
     int               bound;
     longint           worst;
+    int               shown;
 
     terms.lines          = POOL_LINES + OWN_WRITES;
     terms.memory_lines   = POOL_LINES + OWN_WRITES;
@@ -812,8 +814,11 @@ package sal_progress_dvm_test_pkg;
     stream.enable = 1'b1;
     env.wait_edges(STREAM_WARMUP);
 
+    // Whether a pool write is still open at the barrier response depends on
+    // the seed, so a round that misses it is run again on fresh lines.
     worst = 0;
-    for (int round = 0; round < STREAM_ROUNDS; round++) begin
+    shown = 0;
+    for (int round = 0; shown < STREAM_ROUNDS; round++) begin
       sal_tb_request writes    [OWN_WRITES];
       sal_tb_request read_half;
       sal_tb_request write_half;
@@ -851,12 +856,6 @@ package sal_progress_dvm_test_pkg;
                   writes[index].done_edge
                   ));
       end
-      if (open_at_handshake == 0 || open_at_response == 0)
-        tb_fail($sformatf(
-                "posted writes open at the barrier handshake %0d and response %0d, so the case was not shown",
-                open_at_handshake,
-                open_at_response
-                ));
       if (latency(read_half) > worst) worst = latency(read_half);
       if (latency(write_half) > worst) worst = latency(write_half);
       tb_note($sformatf(
@@ -867,6 +866,13 @@ package sal_progress_dvm_test_pkg;
               open_at_handshake,
               open_at_response
               ));
+      if (open_at_handshake != 0 && open_at_response != 0) shown++;
+      else if (round + 1 - shown > STREAM_ATTEMPTS - STREAM_ROUNDS)
+        tb_fail($sformatf(
+                "posted writes open at the barrier handshake and response in %0d of %0d rounds, so the case was not shown",
+                shown,
+                round + 1
+                ));
     end
     stream.enable = 1'b0;
     tb_note($sformatf(
