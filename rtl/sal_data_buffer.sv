@@ -28,6 +28,7 @@ module sal_data_buffer
     input  logic           [1:0] i_fill_valid,
     output logic           [1:0] o_fill_ready,
     input  sal_fill_data_t [1:0] i_fill,
+    output logic [NUM_TRACKERS-1:0] o_fill_pending,
 
     input  logic               [1:0] i_drain_valid,
     output logic               [1:0] o_drain_ready,
@@ -246,6 +247,19 @@ module sal_data_buffer
   assign o_w_write_ready    = writer_granted[NUM_PORTS-1:0];
   assign o_snoop_data_ready = writer_granted[SNOOP_BASE+:NUM_CLUSTERS];
   assign o_fill_ready       = ~fill_valid_r | writer_granted[FILL_BASE+:NUM_FILLS];
+
+  // The memory port counts a fill beat as done when it enters its register
+  // here, which can be cycles before it reaches its bank. Its tracker is
+  // reported busy until then, so that the row is not cleared for a new
+  // allocation ahead of the stale write.
+  always_comb begin
+    o_fill_pending = '0;
+    for (int fill = 0; fill < NUM_FILLS; fill++) begin
+      if (fill_valid_r[fill]) begin
+        o_fill_pending[fill_r[fill].tracker[INDEX_WIDTH-1:0]] = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Readers
@@ -726,6 +740,12 @@ module sal_data_buffer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fill_valid[fill] |-> 32'(i_fill[fill].tracker) < NUM_TRACKERS)
     else $error("sal_data_buffer: fill tracker out of range");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_clear_valid && fill_valid_r[fill] &&
+        fill_r[fill].tracker[INDEX_WIDTH-1:0] == i_clear_tracker[INDEX_WIDTH-1:0]))
+    else $error("sal_data_buffer: row %0d cleared with fill %0d still to write",
+                i_clear_tracker, fill);
   end
 
   for (genvar drain = 0; drain < NUM_DRAINS; drain++) begin : g_drain_checks

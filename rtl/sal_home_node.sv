@@ -219,6 +219,8 @@ module sal_home_node
   logic                                       snoop_done_valid;
   sal_snoop_done_t                            snoop_done;
   logic              [NUM_TRACKERS-1:0]       snoop_data_pending;
+  logic              [NUM_TRACKERS-1:0]       fill_pending;
+  logic              [NUM_TRACKERS-1:0]       line_data_pending;
   logic                                       dvm_job_valid;
   logic                                       dvm_job_ready;
   sal_dvm_job_t                               dvm_job;
@@ -327,6 +329,9 @@ module sal_home_node
   // Tracker table
   // ==========================================================================
 
+  // Snoop data and fill beats still to land keep their tracker and line
+  assign line_data_pending = snoop_data_pending | fill_pending;
+
   sal_tracker_table #(
     .NUM_CLUSTERS          (NUM_CLUSTERS),
     .NUM_PORTS             (NUM_PORTS),
@@ -367,7 +372,7 @@ module sal_home_node
     .o_snoop_job           (snoop_job),
     .i_snoop_done_valid    (snoop_done_valid),
     .i_snoop_done          (snoop_done),
-    .i_snoop_data_pending  (snoop_data_pending),
+    .i_snoop_data_pending  (line_data_pending),
     .o_mem_request_valid   (mem_request_valid),
     .i_mem_request_ready   (mem_request_ready),
     .o_mem_request         (mem_request),
@@ -503,6 +508,7 @@ module sal_home_node
     .i_fill_valid        (fill_valid),
     .o_fill_ready        (fill_ready),
     .i_fill              (fill),
+    .o_fill_pending      (fill_pending),
     .i_drain_valid       (drain_valid),
     .o_drain_ready       (drain_ready),
     .i_drain             (drain),

@@ -17,6 +17,7 @@ package sal_stress_test_pkg;
       "stress_mixed_stalled": test_stress_mixed_stalled(env);
       "stress_victim_mixed":  test_stress_victim_mixed(env);
       "stress_reset_mixed":   test_stress_reset_mixed(env);
+      "stress_fill_row_reuse": test_stress_fill_row_reuse(env);
       default:                found = 1'b0;
     endcase
   endtask
@@ -106,6 +107,28 @@ package sal_stress_test_pkg;
     mark = env.completed();
     while (env.completed() < mark + 600) env.wait_edges(10);
     env.finish();
+  endtask
+
+  // ==========================================================================
+  // Fill beats still waiting for their bank
+  // ==========================================================================
+
+  // Partial I/O reads from memory end before their last fill beat is in the
+  // line buffer, and W and snoop data keep the bank slots busy, so that a
+  // fill beat held back from its bank meets the next allocation of its row
+  task automatic test_stress_fill_row_reuse(sal_tb_env env);
+    line_t lines[$];
+
+    for (int index = 0; index < 64; index++) lines.push_back(34'h1_9000 + 34'(index));
+    random_lines(env, lines, 60);
+    for (int index = 0; index < NUM_IO_PORTS; index++) begin
+      env.io[index].op_weight[OP_READ_ONCE]    = 4;
+      env.io[index].op_weight[OP_WRITE_UNIQUE] = 1;
+    end
+    env.memory.fast       = 1'b1;
+    env.memory_interleave = 1'b1;
+    env.set_snoop_delay(1, 4);
+    run_traffic(env, 4000);
   endtask
 
 endpackage
