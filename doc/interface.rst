@@ -1006,6 +1006,12 @@ throughout.
      - When its snoops are collated and its dirty data write has been taken
      - With the line
 
+A tracker and its line are also held until every beat that memory has
+returned for the request and every CD beat of its snoops is written to the
+line buffer. A beat that waits for its bank slot would otherwise land in the
+row of the tracker's next request. The hold lasts at most one bank slot wait
+(section 6.2).
+
 4.2 Coherent reads
 ------------------
 
