@@ -72,6 +72,14 @@ ifeq ($(UNIT),)
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 export SYNTH_CANONICALIZE_TCL  = $(SAL_ROOT)/syn/keep_units.tcl
+
+# At full size every slot and table-level part of the tracker table is kept as
+# its own module, because ABC did not finish the flat table in over an hour.
+# The layout size keeps the flat table that make pnr lays out.
+ifeq ($(SIZE),full)
+export SAL_KEEP_PARTS = sal_tracker_slot sal_tracker_alloc sal_tracker_place sal_tracker_sched \
+                        sal_tracker_issue sal_tracker_ack sal_tracker_buffer sal_tracker_error
+endif
 else ifneq ($(filter $(UNIT),$(LAYOUT_UNITS)),)
 export DESIGN_NAME        = $(UNIT)
 export DESIGN_NICKNAME    = $(UNIT)

@@ -10,3 +10,10 @@ foreach unit {
 } {
   setattr -mod -set keep_hierarchy 1 $unit "$unit\$*"
 }
+
+# Parts kept inside a unit
+if { [info exists ::env(SAL_KEEP_PARTS)] } {
+  foreach part $::env(SAL_KEEP_PARTS) {
+    setattr -mod -set keep_hierarchy 1 $part "$part\$*"
+  }
+}
