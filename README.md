@@ -156,25 +156,40 @@ the filter clear.
 Synthesis runs the OpenROAD flow on ASAP7 at 425 MHz, timing data pins only
 before placement at the slow corner. The table below gives the cells per unit
 and the worst setup slack of the final RTL at layout size, which has 16
-trackers and a 4,096-entry filter. Every unit must stay below 40,000 cells
-there so that the layout can run unit by unit. `make synth SIZE=full` was
-started on the final RTL and had not finished the mapping of the tracker
-table after more than an hour, so no full-size figure is given (known
-issues).
+trackers and a 4,096-entry filter, and at full size, which has 64 trackers
+and a 32,768-entry filter. Every unit must stay below 40,000 cells at layout
+size so that the layout can run unit by unit.
 
-| Unit | Layout size |
-|---|---|
-| sal_tracker_table | 37,571 |
-| sal_data_buffer | 40,571 |
-| sal_ingress | 20,105 |
-| sal_mem_port, two instances | 24,319 |
-| sal_snoop_engine | 18,695 |
-| sal_snoop_filter | 13,784 |
-| sal_mbd | 12,802 |
-| sal_regs | 1,397 |
-| Top-level glue | 9 |
-| Total | 169,253 |
-| Worst setup slack before placement | +39.4 ps |
+At full size every tracker slot and every table-level part of
+sal_tracker_table (alloc, place, sched, issue, ack, buffer and error) is kept
+as its own module, so ABC maps each of them alone and logic is not optimized
+across their boundaries. The flat table has about 200,000 cells at full size,
+and ABC did not finish it in over an hour. The layout size keeps the flat
+table that `make pnr` lays out. `make synth SIZE=full` took 77 minutes on two
+cores of a machine at a load average of 20 to 28, of which 58 were Yosys and
+17 the flow's timing reports.
+
+| Unit | Layout size | Full size |
+|---|---|---|
+| sal_tracker_table | 37,571 | 193,933 |
+| sal_data_buffer | 40,571 | 74,744 |
+| sal_ingress | 20,105 | 20,323 |
+| sal_mem_port, two instances | 24,319 | 27,702 |
+| sal_snoop_engine | 18,695 | 27,307 |
+| sal_snoop_filter | 13,784 | 21,398 |
+| sal_mbd | 12,802 | 19,183 |
+| sal_regs | 1,397 | 1,351 |
+| Top-level glue | 9 | 9 |
+| Total | 169,253 | 385,950 |
+| Worst setup slack before placement | +39.4 ps | -927.8 ps |
+| Measured by | `make synth SIZE=layout` | `make synth SIZE=full` |
+
+The full size misses the 2,353 ps period by 928 ps before placement (known
+issues). The worst path starts at the valid flop of a tracker and runs
+through the free tracker picks of sal_tracker_alloc to the admission tracker
+number, through the compare of that number in a tracker slot to its claim
+output, and through the count of the 64 claims back into the admission budget
+flop of sal_tracker_alloc (`admit_budget_ok_r`).
 
 ### Layout
 
@@ -291,7 +306,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | Layout incomplete | Under the boundary budget sal_regs passes `make pnr`. The snoop filter was still in detailed routing and the ingress had not started when this was written. The line data buffer and tracker table runs were stopped in routing to leave the machine's memory to the final test runs, and the memory port, sal_mbd and the snoop engine were not laid out under the budget. The units laid out were built from the RTL before the file split of the tracker table, the DVM Complete queue of sal_mbd and the one-cycle slot refill of the snoop engine, and with connection budgets generated from that RTL. The budgets have not been generated again from the final RTL. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Gate-level test of the block incomplete | `make gate` now flattens the netlist to the cells' Liberty functions for the Verilator test, but the netlist of the final RTL was not synthesized at layout size for it, and gate_mixed has not run to completion on any netlist. The reset check from X passes in Icarus on the layout-size netlist of the RTL at the start of this work. |
-| Full size not synthesized | `make synth SIZE=full` was started on the final RTL and was still mapping the tracker table (ABC) after more than an hour on a loaded machine, the second run to stop there. The last full-size figures (333,529 cells, +340 ps before placement) came from a much earlier design and are no longer given. |
+| Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -927.8 ps (total negative slack -142.6 ns). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier failed in every test once its past value was sampled from a signal, which the coverage build needs. It was removed, and the wait bound of every writer and reader is still checked. Whether the slot owners step as section 6.2 assumes is not known. |
 | Read bandwidth with writebacks | bandwidth_with_writebacks measures 89% against its 90% check, down from 93%, and warm bandwidth fell from 93% to 91% and the 120-cycle figure from 83% to 79%. A fill beat now waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. The test is marked as a known issue. The requirement's figure (bandwidth, cold and warm) still meets 90%. |
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement for every line request and barrier row: 4,130 cycles for a cluster request or an I/O request that is not held, 4,935 under DVM traffic, 8,174, 12,218 and 32,438 for the second, third and eighth of a run of requests of one I/O port to one line, and up to 28,614 for an I/O barrier. The bank waits of the line buffer (DR38), counted for every beat of every predecessor, take most of the growth from 1,853. Every measured request stayed below 2,000 cycles. |
