@@ -6,6 +6,23 @@ shareable line, keeps an inclusive snoop filter of 32,768 entries in SRAM
 macros, snoops the holders it finds there and reaches memory through two
 128-bit AXI4 master ports. The target is ASAP7 at 425 MHz with one clock.
 
+## Release
+
+This is release 1.0. The ID register reads 0x5341_0100: block code 0x5341,
+major version 1 and minor version 0, as `include/sal_regs.h` and Table 31 of
+the interface specification give them. Every feature below is built and
+tested, and no data corruption or hang is known. The sign-off checks of the
+release stand as the table below gives them, and each miss is in the known
+issues.
+
+| Check | State | Measured by |
+|---|---|---|
+| Lint, elaboration, the whole test list with coverage, mutants and proofs | Pass | `.ci/run` |
+| Protocol and pipeline models | Pass, each within five minutes on two cores | `make model` |
+| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | LAYOUT_STATE | `make pnr` |
+| One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the RTL before the fill hold of section 4.1 | `make gate` |
+| Full-size design synthesized and timed | Synthesized, worst setup slack -927.8 ps before placement | `make synth SIZE=full` |
+
 ## Block diagram
 
 ```
@@ -40,7 +57,7 @@ The features below are built and exercised by the tests that `make test` runs.
 | Admission in handshake order on each line, one address request per port, and requests over the I/O per-line limit admitted at the tail once their port's earlier request releases the line (rules R6 and R7) | Built and tested |
 | Two-bank snoop filter with read-modify-write pipelines, victims and clear after reset | Built and tested |
 | Snoop engine with eight snoops in flight per cluster, a slot freed by a CR without data refilled in the next cycle, room checked per target cluster, DVM jobs taken within two line jobs, and CD bypass to R | Built and tested |
-| Line data buffer with masked merges, bank slots with a fixed owner so that every writer and reader waits a bounded time, READY outputs from flops, credited R streams in arrival order, and an early R start only for a response alone in its port's queue | Built and tested |
+| Line data buffer with masked merges, a tracker held until every fill and CD beat of its line is written, bank slots with a fixed owner so that every writer and reader waits a bounded time, READY outputs from flops, credited R streams in arrival order, and an early R start only for a response alone in its port's queue | Built and tested |
 | Two AXI4 memory ports with same-line write-before-read order, where other lines may pass, W beats that do not wait for AWREADY, and RREADY and W driven from flops | Built and tested |
 | Barriers, DVM forwarding and DVM Sync collection, with one request register per port and a queue of four DVM Complete responses per cluster in sal_mbd | Built and tested, with random DVM traffic from all four clusters across a drain |
 | APB register file, error log, drain and broadcast mode | Built and tested, with mode switches under traffic |
@@ -310,8 +327,9 @@ Each line is a miss or a gap that is known and not yet closed.
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Gate-level test of the block incomplete | `make gate` now flattens the netlist to the cells' Liberty functions for the Verilator test, but the netlist of the final RTL was not synthesized at layout size for it, and gate_mixed has not run to completion on any netlist. The reset check from X passes in Icarus on the layout-size netlist of the RTL at the start of this work. |
 | Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -927.8 ps (total negative slack -142.6 ns). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
-| Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier failed in every test once its past value was sampled from a signal, which the coverage build needs. It was removed, and the wait bound of every writer and reader is still checked. Whether the slot owners step as section 6.2 assumes is not known. |
-| Read bandwidth with writebacks | bandwidth_with_writebacks measures 89% against its 90% check, down from 93%, and warm bandwidth fell from 93% to 91% and the 120-cycle figure from 83% to 79%. A fill beat now waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. The test is marked as a known issue. The requirement's figure (bandwidth, cold and warm) still meets 90%. |
+| Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
+| Read bandwidth with writebacks | bandwidth_with_writebacks measures 89% against its 90% check, down from 93%, and warm bandwidth fell from 93% to 91% and the 120-cycle figure from 83% to 79%. A fill beat waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. A bank slot kept for fills alone would cut the fill wait to 3 cycles but raise the W and CD wait from 13 to 22 cycles and `T(0)` to 4,643 cycles, and needs a design review first. The test is marked as a known issue. |
+| Warm read bandwidth on some seeds | The bandwidth test measures warm read bandwidth just below 90% on seeds 1009 and 1018 (printed as 90%), against 91% on its listed seed, so the requirement's figure is met with no margin. `bandwidth 1009` is in the test list as a known issue. The cause is the fill wait of the item above. |
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement for every line request and barrier row: 4,130 cycles for a cluster request or an I/O request that is not held, 4,935 under DVM traffic, 8,174, 12,218 and 32,438 for the second, third and eighth of a run of requests of one I/O port to one line, and up to 28,614 for an I/O barrier. The bank waits of the line buffer (DR38), counted for every beat of every predecessor, take most of the growth from 1,853. Every measured request stayed below 2,000 cycles. |
 | Mutant M01 survives | After the DVM Complete queue of sal_mbd, M01 removes the refusal of a DVM Complete while four Complete R beats of its cluster are owed. dvm_complete_queue_full reaches that case (four beats owed and two more DVM Completes handshaken and waiting) and passes on the design, but the row has not yet been run against it, so the row still names dvm_sync_concurrent. It is marked as a known issue in the table and does not fail `make mutants`. M08 is now caught by stress_mixed_stalled, since coherent_all_ops_random no longer catches it. |
 | DVM Complete past the queue limit not specified | Section 6.4 of the interface specification takes a DVM Complete at once while fewer than `NUM_CLUSTERS` R beats of DVM Completes of its cluster are owed, and states that this always holds because a cluster owes at most one DVM Complete per Sync of another cluster. A DVM Complete with no Sync waiting is also answered with an R beat (SLVERR, section 8), so a cluster that holds RREADY low can owe more. The specification does not say what happens to a DVM Complete that arrives while `NUM_CLUSTERS` beats are owed. dvm_complete_queue_full takes the reading that it waits in the sal_mbd register of its port, with AR READY low behind it, and is neither refused nor dropped. |
@@ -322,4 +340,3 @@ Each line is a miss or a gap that is known and not yet closed.
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 39 and the DR3 case at step 57 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
 | Mutant proofs start from zero | The proofs of M02 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size, for the reasons given in `doc/verification.rst` (section 7.2). |
 | Coverage points not reached | Five of 1,449 counted points: one line each in sal_data_buffer, sal_mem_queue and sal_snoop_engine and one branch each in sal_ingress and sal_mbd, which `make coverage` lists in `build/coverage/holes.txt`. Table 10 of `doc/verification.rst` gives the condition of each and why no test reaches it. No test has been added for them. |
-| Two-core CI run not repeated | The two-core run of `.ci/run` (51.4 minutes) was made on the tree before the final merge, which added four tests and changed the RTL of five units. The final tree was run on eight cores only. |
