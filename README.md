@@ -104,7 +104,9 @@ pass on that build with no row selected, or the run fails, so that a fault
 of the copy cannot pass for a kill. A row whose construct cannot be placed in
 the copy builds its own testbench. A row that survives and is neither proved
 nor waived is marked in its reason column as a known issue. It still runs in
-every `make mutants`, is listed below and does not fail the run.
+every `make mutants`, is listed in the known issues and does not fail the run.
+No row is so marked. M01 is killed by dvm_complete_queue_full, and M08 by
+stress_mixed_stalled.
 
 No test can kill M02 or M30, which change a reset value that is written
 before it is read. Each of these rows is proved instead by its own
@@ -167,7 +169,7 @@ the filter clear. Every bound that a test checks is computed in
 | C3 answering every snoop after 32 cycles without data: share of the window with eight snoops in flight, and requests of C0 and C1 completed against a run with C3 answering at once | 76.4% of 8,000 cycles, 1,686 against 1,677 requests (0.5%) | 75%, within 5% | `make test`, snoop_slow_cluster |
 | RTL lines and branches covered, 6 points excluded | 99.5% (602 of 605), 99.8% (842 of 844) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
-| Mutants, killed, proved or waived | 25 killed, 2 proved equivalent, 2 waived and 1 survivor listed as a known issue (M01), of 30 | every row | `make mutants` |
+| Mutants, killed, proved or waived | 26 killed, 2 proved equivalent and 2 waived, of 30 | every row | `make mutants` |
 | Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 506 s beside the simulations and mutants | every property | `make formal` |
 | `.ci/run` on a clean clone with an empty HOME, eight cores and two cores (taskset, JOBS=2) | 15.7 min on eight cores for the final tree, shared with a layout and a full-size synthesis (load average 12 falling to 5), 25.8 min on eight cores at a load average of 8 to 27, and 51.4 min on two cores at a load average of 10 to 27 on the tree before the final merge | 30 min, 90 min | `.ci/run` |
 | Message model, states and run time on two cores | 4,412,630, 229 s (load average about 30) | 300 s | `make model` |
@@ -331,7 +333,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Read bandwidth with writebacks | bandwidth_with_writebacks measures 89% against its 90% check, down from 93%, and warm bandwidth fell from 93% to 91% and the 120-cycle figure from 83% to 79%. A fill beat waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. A bank slot kept for fills alone would cut the fill wait to 3 cycles but raise the W and CD wait from 13 to 22 cycles and `T(0)` to 4,643 cycles, and needs a design review first. The test is marked as a known issue. |
 | Warm read bandwidth on some seeds | The bandwidth test measures warm read bandwidth just below 90% on seeds 1009 and 1018 (printed as 90%), against 91% on its listed seed, so the requirement's figure is met with no margin. `bandwidth 1009` is in the test list as a known issue. The cause is the fill wait of the item above. |
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement for every line request and barrier row: 4,130 cycles for a cluster request or an I/O request that is not held, 4,935 under DVM traffic, 8,174, 12,218 and 32,438 for the second, third and eighth of a run of requests of one I/O port to one line, and up to 28,614 for an I/O barrier. The bank waits of the line buffer (DR38), counted for every beat of every predecessor, take most of the growth from 1,853. Every measured request stayed below 2,000 cycles. |
-| Mutant M01 survives | After the DVM Complete queue of sal_mbd, M01 removes the refusal of a DVM Complete while four Complete R beats of its cluster are owed. dvm_complete_queue_full reaches that case (four beats owed and two more DVM Completes handshaken and waiting) and passes on the design, but the row has not yet been run against it, so the row still names dvm_sync_concurrent. It is marked as a known issue in the table and does not fail `make mutants`. M08 is now caught by stress_mixed_stalled, since coherent_all_ops_random no longer catches it. |
 | DVM Complete past the queue limit not specified | Section 6.4 of the interface specification takes a DVM Complete at once while fewer than `NUM_CLUSTERS` R beats of DVM Completes of its cluster are owed, and states that this always holds because a cluster owes at most one DVM Complete per Sync of another cluster. A DVM Complete with no Sync waiting is also answered with an R beat (SLVERR, section 8), so a cluster that holds RREADY low can owe more. The specification does not say what happens to a DVM Complete that arrives while `NUM_CLUSTERS` beats are owed. dvm_complete_queue_full takes the reading that it waits in the sal_mbd register of its port, with AR READY low behind it, and is neither refused nor dropped. |
 | One bound copy left | io_line_limit and the formula check of the review tests compute their bound with a former formula of their own in `dv/tests/sal_review_test_pkg.sv` (1,940 cycles for the hammer terms, against 4,130 in Table 28), which is stricter than the specification's. They do not yet use `dv/tests/sal_bound_pkg.sv`. |
 | Files past 600 lines | sal_data_buffer.sv has about 840 lines with its assertions. |
