@@ -333,7 +333,6 @@ Each line is a miss or a gap that is known and not yet closed.
 | Read bandwidth with writebacks | bandwidth_with_writebacks measures 89% against its 90% check, down from 93%, and warm bandwidth fell from 93% to 91% and the 120-cycle figure from 83% to 79%. A fill beat waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. A bank slot kept for fills alone would cut the fill wait to 3 cycles but raise the W and CD wait from 13 to 22 cycles and `T(0)` to 4,643 cycles, and needs a design review first. The test is marked as a known issue. |
 | Warm read bandwidth on some seeds | The bandwidth test measures warm read bandwidth just below 90% on seeds 1009 and 1018 (printed as 90%), against 91% on its listed seed, so the requirement's figure is met with no margin. `bandwidth 1009` is in the test list as a known issue. The cause is the fill wait of the item above. |
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement for every line request and barrier row: 4,130 cycles for a cluster request or an I/O request that is not held, 4,935 under DVM traffic, 8,174, 12,218 and 32,438 for the second, third and eighth of a run of requests of one I/O port to one line, and up to 28,614 for an I/O barrier. The bank waits of the line buffer (DR38), counted for every beat of every predecessor, take most of the growth from 1,853. Every measured request stayed below 2,000 cycles. |
-| DVM Complete past the queue limit not specified | Section 6.4 of the interface specification takes a DVM Complete at once while fewer than `NUM_CLUSTERS` R beats of DVM Completes of its cluster are owed, and states that this always holds because a cluster owes at most one DVM Complete per Sync of another cluster. A DVM Complete with no Sync waiting is also answered with an R beat (SLVERR, section 8), so a cluster that holds RREADY low can owe more. The specification does not say what happens to a DVM Complete that arrives while `NUM_CLUSTERS` beats are owed. dvm_complete_queue_full takes the reading that it waits in the sal_mbd register of its port, with AR READY low behind it, and is neither refused nor dropped. |
 | One bound copy left | io_line_limit and the formula check of the review tests compute their bound with a former formula of their own in `dv/tests/sal_review_test_pkg.sv` (1,940 cycles for the hammer terms, against 4,130 in Table 28), which is stricter than the specification's. They do not yet use `dv/tests/sal_bound_pkg.sv`. |
 | Files past 600 lines | sal_data_buffer.sv has about 840 lines with its assertions. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
