@@ -2011,9 +2011,9 @@ Complete for the Sync of each other cluster, so its DVM Completes are always
 taken at once. A DVM Complete with no Sync waiting for it is also owed an R
 beat (SLVERR, section 8), so a cluster that sends such requests and holds
 RREADY low can reach the limit. The next DVM Complete then waits in the
-sal_mbd request register of its port, and the port takes no other request,
-until the R handshake of the oldest owed beat. It is neither refused nor
-dropped, and the other ports are not held. The R beats of the DVM Completes
+sal_mbd request register of its port until the R handshake of the oldest owed
+beat, and the AR READY of the port stays low behind it. It is neither refused
+nor dropped, and the other ports are not held. The R beats of the DVM Completes
 of a cluster leave in arrival order. A DVM message is taken only after the R
 handshake of the previous message of its cluster. A DVM request therefore
 first waits for the DVM messages of its cluster that are outstanding at its
