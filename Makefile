@@ -377,6 +377,9 @@ gate:
 # Each unit runs the whole flow in its own folder at layout size. A unit whose
 # flow stops fails the target but is still reported, and the next unit starts. A unit with a testbench in dv/gate then simulates its
 # routed netlist in Icarus, starting from X.
+# The flow writes the port delays of the budget table into 1_synth.sdc when it
+# makes 1_synth.odb and tracks only the netlist after that, so a unit whose
+# 1_synth.sdc is older than the table has that step and the layout redone.
 PNR_DIR      := $(abspath $(BUILD))/pnr
 GATE_MODELS  := $${FLOW_HOME}/platforms/asap7/verilog/stdcell
 LAYOUT_UNITS := $(shell sed -n 's/^LAYOUT_UNITS *= *//p' syn/config.mk)
@@ -390,6 +393,10 @@ pnr:
 	@rc=0; \
 	  for unit in $(UNIT); do \
 	    work=$(PNR_DIR)/$$unit; mkdir -p $$work; \
+	    results=$$work/results/asap7/$$unit/base; \
+	    if [ -f $$results/1_synth.sdc ] && [ syn/budget_table.tcl -nt $$results/1_synth.sdc ]; then \
+	      rm -f $$results/1_synth.odb $$results/1_synth.sdc; \
+	    fi; \
 	    echo "pnr: $$unit, log $$work/flow.log"; \
 	    $(MAKE) -C $$work -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	      WORK_HOME=$$work SAL_ROOT=$(CURDIR) SAL_RTL_LIST=$(RTL_LIST) SIZE=layout UNIT=$$unit \
