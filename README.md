@@ -218,7 +218,14 @@ plus 100 ps for the driver's own layout. Later arrivals feed forward through
 paths that cross a unit from input to output, so the shares are recomputed
 until none changes. The run fails if a composed path misses with the reserve
 on every crossing. A receiver is left with the composed slack less the
-100 ps margin of the connections that reach it.
+100 ps margin of the connections that reach it. The table in the repository
+was generated from the final RTL. It has 102 connections, and the composed
+block meets with the reserve on every crossing, with a worst slack of +55 ps
+on a path from a block input into sal_data_buffer (`make budget`).
+
+The flow writes the port delays into the synthesized SDC of a unit once, when
+it makes its first database, so `make pnr` makes that database and the layout
+again for a unit whose synthesized SDC is older than the budget table.
 
 Port delays are timed from the clock at a flop of the unit, not at its clock
 port. All units sit on one balanced clock tree, so a delay counted from the
@@ -279,8 +286,9 @@ The table below gives the results.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Reset from X in Icarus, 400 cycles after reset, layout-size netlist of the final RTL | Passes, every control output known and idle (build and run 63 s) | `make gate` (reset check) |
-| gate_mixed on the flattened netlist in Verilator | Not run: the build was left out while the CI run and the layouts held the machine's memory | `make gate` |
+| Reset from X in Icarus, 400 cycles after reset, layout-size netlist of the final RTL | Passes, every control output known and idle (build 22 s, run 40 s) | `make gate` (reset check) |
+| gate_mixed, seed 1, on the flattened netlist of the final RTL in Verilator | Passes with 165 and 197 memory reads by port, 770 snoops (137 with dirty data), 94 victim snoops and 856 completed transactions (run 2 s) | `make gate` |
+| Build of the gate_mixed testbench | Flattening 141 s, Verilator build 1,277 s on two cores, largest process 4.6 GB and about 7 GB with the C++ compiles | `make gate` |
 
 ## Known issues
 
@@ -290,7 +298,6 @@ Each line is a miss or a gap that is known and not yet closed.
 |---|---|
 | Layout incomplete | Under the boundary budget sal_regs passes `make pnr`. The snoop filter was still in detailed routing and the ingress had not started when this was written. The line data buffer and tracker table runs were stopped in routing to leave the machine's memory to the final test runs, and the memory port, sal_mbd and the snoop engine were not laid out under the budget. The units laid out were built from the RTL before the file split of the tracker table, the DVM Complete queue of sal_mbd and the one-cycle slot refill of the snoop engine, and with connection budgets generated from that RTL. The budgets have not been generated again from the final RTL. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
-| Gate-level test of the block incomplete | `make gate` now flattens the netlist to the cells' Liberty functions for the Verilator test, but the netlist of the final RTL was not synthesized at layout size for it, and gate_mixed has not run to completion on any netlist. The reset check from X passes in Icarus on the layout-size netlist of the RTL at the start of this work. |
 | Full size not synthesized | `make synth SIZE=full` was started on the final RTL and was still mapping the tracker table (ABC) after more than an hour on a loaded machine, the second run to stop there. The last full-size figures (333,529 cells, +340 ps before placement) came from a much earlier design and are no longer given. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier failed in every test once its past value was sampled from a signal, which the coverage build needs. It was removed, and the wait bound of every writer and reader is still checked. Whether the slot owners step as section 6.2 assumes is not known. |
 | Read bandwidth with writebacks | bandwidth_with_writebacks measures 89% against its 90% check, down from 93%, and warm bandwidth fell from 93% to 91% and the 120-cycle figure from 83% to 79%. A fill beat now waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. The test is marked as a known issue. The requirement's figure (bandwidth, cold and warm) still meets 90%. |
