@@ -250,13 +250,17 @@ The table below gives the result of each unit after the final report. Cells
 count every placed instance but fill and tap cells, area is their total in
 µm² and utilization is that area over the core area. Slack is in ps. Run
 time is the sum of the flow's stages on two cores of a machine shared with
-other layouts and test runs. The units were laid out under the boundary
-budget with the connection budgets generated from the RTL before the final
-changes listed in the known issues.
+other layouts and test runs. sal_mem_port and sal_mbd were laid out from the
+final RTL under the connection budgets generated from it. The sal_regs row
+comes from the RTL before the final changes and from the budgets of that RTL.
 
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| sal_regs | 1,836 | 206 | 49.8% | +11.7 | +36.5 | +122.4 | +23.5 | 0 | 28 min | `make pnr UNIT=sal_regs` |
+| sal_mem_port | 13,212 | 1,829 | 43.1% | +6.1 | +47.4 | +114.9 | +18.9 | 0 | 104 min | `make pnr UNIT=sal_mem_port` |
+| sal_mbd | 13,526 | 1,945 | 42.2% | -1.3 (fails) | +38.8 | +107.6 | +20.0 | 0 | 106 min | `make pnr UNIT=sal_mbd` |
+| sal_regs, earlier RTL and budgets | 1,836 | 206 | 49.8% | +11.7 | +36.5 | +122.4 | +23.5 | 0 | 28 min | `make pnr UNIT=sal_regs` |
+
+The routed netlist of sal_mbd passes its gate-level simulation from X.
 
 ### Gate-level test of the block
 
@@ -296,7 +300,7 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the boundary budget sal_regs passes `make pnr`. The snoop filter was still in detailed routing and the ingress had not started when this was written. The line data buffer and tracker table runs were stopped in routing to leave the machine's memory to the final test runs, and the memory port, sal_mbd and the snoop engine were not laid out under the budget. The units laid out were built from the RTL before the file split of the tracker table, the DVM Complete queue of sal_mbd and the one-cycle slot refill of the snoop engine, and with connection budgets generated from that RTL. The budgets have not been generated again from the final RTL. |
+| Layout incomplete | Under the budgets of the final RTL sal_mem_port passes `make pnr`. sal_mbd is routed with no DRC violation but misses WC setup by 1.3 ps on o_b[32], which a flop drives directly. Its 210 ps share has to hold the clock to output of the flop (97 ps), three buffers (86 ps) that the hold repair adds for the 60 ps output hold, and the output buffer (28 ps). The snoop engine and the ingress were being laid out when this was written, and the register file, snoop filter and tracker table had not started, because the machine's memory holds only two or three detailed routes at once. The first run of the snoop engine stopped in detailed routing when the machine ran out of memory. The line data buffer was not laid out, because its RTL is being changed and it has more than 40,000 cells. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Full size not synthesized | `make synth SIZE=full` was started on the final RTL and was still mapping the tracker table (ABC) after more than an hour on a loaded machine, the second run to stop there. The last full-size figures (333,529 cells, +340 ps before placement) came from a much earlier design and are no longer given. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier failed in every test once its past value was sampled from a signal, which the coverage build needs. It was removed, and the wait bound of every writer and reader is still checked. Whether the slot owners step as section 6.2 assumes is not known. |
