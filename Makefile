@@ -377,6 +377,7 @@ gate:
 # Each unit runs the whole flow in its own folder at layout size. A unit whose
 # flow stops fails the target but is still reported, and the next unit starts. A unit with a testbench in dv/gate then simulates its
 # routed netlist in Icarus, starting from X.
+#
 # The flow writes the port delays of the budget table into 1_synth.sdc when it
 # makes 1_synth.odb and tracks only the netlist after that, so a unit whose
 # 1_synth.sdc is older than the table has that step and the layout redone.
