@@ -255,7 +255,14 @@ plus 100 ps for the driver's own layout. Later arrivals feed forward through
 paths that cross a unit from input to output, so the shares are recomputed
 until none changes. The run fails if a composed path misses with the reserve
 on every crossing. A receiver is left with the composed slack less the
-100 ps margin of the connections that reach it.
+100 ps margin of the connections that reach it. The table in the repository
+was generated from the final RTL. It has 102 connections, and the composed
+block meets with the reserve on every crossing, with a worst slack of +55 ps
+on a path from a block input into sal_data_buffer (`make budget`).
+
+The flow writes the port delays into the synthesized SDC of a unit once, when
+it makes its first database, so `make pnr` makes that database and the layout
+again for a unit whose synthesized SDC is older than the budget table.
 
 Port delays are timed from the clock at a flop of the unit, not at its clock
 port. All units sit on one balanced clock tree, so a delay counted from the
@@ -280,13 +287,17 @@ The table below gives the result of each unit after the final report. Cells
 count every placed instance but fill and tap cells, area is their total in
 µm² and utilization is that area over the core area. Slack is in ps. Run
 time is the sum of the flow's stages on two cores of a machine shared with
-other layouts and test runs. The units were laid out under the boundary
-budget with the connection budgets generated from the RTL before the final
-changes listed in the known issues.
+other layouts and test runs. sal_mem_port and sal_mbd were laid out from the
+final RTL under the connection budgets generated from it. The sal_regs row
+comes from the RTL before the final changes and from the budgets of that RTL.
 
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| sal_regs | 1,836 | 206 | 49.8% | +11.7 | +36.5 | +122.4 | +23.5 | 0 | 28 min | `make pnr UNIT=sal_regs` |
+| sal_mem_port | 13,212 | 1,829 | 43.1% | +6.1 | +47.4 | +114.9 | +18.9 | 0 | 104 min | `make pnr UNIT=sal_mem_port` |
+| sal_mbd | 13,526 | 1,945 | 42.2% | -1.3 (fails) | +38.8 | +107.6 | +20.0 | 0 | 106 min | `make pnr UNIT=sal_mbd` |
+| sal_regs, earlier RTL and budgets | 1,836 | 206 | 49.8% | +11.7 | +36.5 | +122.4 | +23.5 | 0 | 28 min | `make pnr UNIT=sal_regs` |
+
+The routed netlist of sal_mbd passes its gate-level simulation from X.
 
 ### Gate-level test of the block
 
@@ -316,8 +327,9 @@ The table below gives the results.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Reset from X in Icarus, 400 cycles after reset, layout-size netlist of the final RTL | Passes, every control output known and idle (build and run 63 s) | `make gate` (reset check) |
-| gate_mixed on the flattened netlist in Verilator | Not run: the build was left out while the CI run and the layouts held the machine's memory | `make gate` |
+| Reset from X in Icarus, 400 cycles after reset, layout-size netlist of the final RTL | Passes, every control output known and idle (build 22 s, run 40 s) | `make gate` (reset check) |
+| gate_mixed, seed 1, on the flattened netlist of the final RTL in Verilator | Passes with 165 and 197 memory reads by port, 770 snoops (137 with dirty data), 94 victim snoops and 856 completed transactions (run 2 s) | `make gate` |
+| Build of the gate_mixed testbench | Flattening 141 s, Verilator build 1,277 s on two cores, largest process 4.6 GB and about 7 GB with the C++ compiles | `make gate` |
 
 ## Known issues
 
@@ -325,9 +337,8 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the boundary budget sal_regs passes `make pnr`. The snoop filter was still in detailed routing and the ingress had not started when this was written. The line data buffer and tracker table runs were stopped in routing to leave the machine's memory to the final test runs, and the memory port, sal_mbd and the snoop engine were not laid out under the budget. The units laid out were built from the RTL before the file split of the tracker table, the DVM Complete queue of sal_mbd and the one-cycle slot refill of the snoop engine, and with connection budgets generated from that RTL. The budgets have not been generated again from the final RTL. |
+| Layout incomplete | Under the budgets of the final RTL sal_mem_port passes `make pnr`. sal_mbd is routed with no DRC violation but misses WC setup by 1.3 ps on o_b[32], which a flop drives directly. Its 210 ps share has to hold the clock to output of the flop (97 ps), three buffers (86 ps) that the hold repair adds for the 60 ps output hold, and the output buffer (28 ps). The snoop engine and the ingress were being laid out when this was written, and the register file, snoop filter and tracker table had not started, because the machine's memory holds only two or three detailed routes at once. The first run of the snoop engine stopped in detailed routing when the machine ran out of memory. The line data buffer was not laid out, because its RTL is being changed and it has more than 40,000 cells. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
-| Gate-level test of the block incomplete | `make gate` now flattens the netlist to the cells' Liberty functions for the Verilator test, but the netlist of the final RTL was not synthesized at layout size for it, and gate_mixed has not run to completion on any netlist. The reset check from X passes in Icarus on the layout-size netlist of the RTL at the start of this work. |
 | Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -927.8 ps (total negative slack -142.6 ns). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
 | Read bandwidth with writebacks | bandwidth_with_writebacks measures 89% against its 90% check, down from 93%, and warm bandwidth fell from 93% to 91% and the 120-cycle figure from 83% to 79%. A fill beat waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. A bank slot kept for fills alone would cut the fill wait to 3 cycles but raise the W and CD wait from 13 to 22 cycles and `T(0)` to 4,643 cycles, and needs a design review first. The test is marked as a known issue. |
