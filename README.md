@@ -215,7 +215,7 @@ flop of sal_tracker_alloc (`admit_budget_ok_r`).
 
 ### Layout
 
-The whole block has about 159,000 cells at layout size, far above the 40,000
+The whole block has about 169,000 cells at layout size, far above the 40,000
 cells at which a layout is split, so `make pnr` lays the design out unit by
 unit. Every unit is built with the stock OpenROAD flow on ASAP7 from
 `syn/config.mk` and `syn/constraint.sdc`, with the parameters that the top
@@ -323,12 +323,15 @@ interrupt, in the 400 cycles that follow. The macro models write where a
 mask bit is set, which is the polarity the RAM wrapper assumes, so the run
 cannot confirm that polarity.
 
-The table below gives the results.
+The table below gives the results. The netlist was synthesized from the RTL
+before a tracker was held until its last fill beat is written (section 4.1
+of the interface specification), which changes the line buffer, the top
+level and no other unit.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Reset from X in Icarus, 400 cycles after reset, layout-size netlist of the final RTL | Passes, every control output known and idle (build 22 s, run 40 s) | `make gate` (reset check) |
-| gate_mixed, seed 1, on the flattened netlist of the final RTL in Verilator | Passes with 165 and 197 memory reads by port, 770 snoops (137 with dirty data), 94 victim snoops and 856 completed transactions (run 2 s) | `make gate` |
+| Reset from X in Icarus, 400 cycles after reset, layout-size netlist of the RTL before the fill hold | Passes, every control output known and idle (build 22 s, run 40 s) | `make gate` (reset check) |
+| gate_mixed, seed 1, on the flattened netlist of the RTL before the fill hold in Verilator | Passes with 165 and 197 memory reads by port, 770 snoops (137 with dirty data), 94 victim snoops and 856 completed transactions (run 2 s) | `make gate` |
 | Build of the gate_mixed testbench | Flattening 141 s, Verilator build 1,277 s on two cores, largest process 4.6 GB and about 7 GB with the C++ compiles | `make gate` |
 
 ## Known issues
