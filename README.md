@@ -256,9 +256,13 @@ paths that cross a unit from input to output, so the shares are recomputed
 until none changes. The run fails if a composed path misses with the reserve
 on every crossing. A receiver is left with the composed slack less the
 100 ps margin of the connections that reach it. The table in the repository
-was generated from the final RTL. It has 102 connections, and the composed
-block meets with the reserve on every crossing, with a worst slack of +55 ps
-on a path from a block input into sal_data_buffer (`make budget`).
+was generated from the RTL before the fill hold of section 4.1. It has 102
+connections, and the composed block meets with the reserve on every crossing,
+with a worst slack of +55 ps on a path from a block input into
+sal_data_buffer (`make budget`). The fill hold added the line buffer output
+`o_fill_pending`, which has no row yet and so takes the default split, and
+which the top level joins by an OR gate with the snoop engine's
+`o_snoop_data_pending` before the tracker table.
 
 The flow writes the port delays into the synthesized SDC of a unit once, when
 it makes its first database, so `make pnr` makes that database and the layout
@@ -287,8 +291,8 @@ The table below gives the result of each unit after the final report. Cells
 count every placed instance but fill and tap cells, area is their total in
 µm² and utilization is that area over the core area. Slack is in ps. Run
 time is the sum of the flow's stages on two cores of a machine shared with
-other layouts and test runs. sal_mem_port and sal_mbd were laid out from the
-final RTL under the connection budgets generated from it. The sal_regs row
+other layouts and test runs. sal_mem_port and sal_mbd were laid out from
+their final RTL under the connection budgets above. The sal_regs row
 comes from the RTL before the final changes and from the budgets of that RTL.
 
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Run time | Measured by |
