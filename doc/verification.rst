@@ -655,10 +655,9 @@ Table 8 gives the port events of ``event_cg``.
 -----------
 
 Table 9 gives the figures of the last run of ``make coverage``, made on the
-design at full size in a CI run of the 110 runs of the test list before
-``dvm_complete_queue_full`` was added, all passing but the known issue
-``bandwidth_with_writebacks``, with the exclusions of Table 6 applied. All 139
-cover points were hit.
+design at full size in a CI run of the 118 runs of the test list, all passing
+but the known issues ``bandwidth_with_writebacks`` and ``bandwidth`` seed
+1009, with the exclusions of Table 6 applied. All 139 cover points were hit.
 
 .. list-table:: Table 9. Line and branch coverage per file
    :header-rows: 1
@@ -668,8 +667,8 @@ cover points were hit.
      - Lines hit
      - Branches hit
    * - ``sal_data_buffer.sv``
-     - 65 of 66
-     - 64 of 64
+     - 67 of 68
+     - 66 of 66
    * - ``sal_data_r_stream.sv``
      - 13 of 13
      - 48 of 48
@@ -706,12 +705,18 @@ cover points were hit.
    * - ``sal_tracker_alloc.sv``
      - 32 of 32
      - 20 of 20
+   * - ``sal_tracker_array.sv``
+     - 19 of 19
+     - 4 of 4
    * - ``sal_tracker_buffer.sv``
      - 10 of 10
      - 10 of 10
+   * - ``sal_tracker_collate.sv``
+     - 4 of 4
+     - 58 of 58
    * - ``sal_tracker_entry.sv``
-     - 22 of 22
-     - 124 of 124
+     - 16 of 16
+     - 50 of 50
    * - ``sal_tracker_error.sv``
      - 5 of 5
      - 6 of 6
@@ -722,8 +727,11 @@ cover points were hit.
      - 3 of 3
      - 2 of 2
    * - ``sal_tracker_place.sv``
-     - 21 of 21
-     - 18 of 18
+     - 22 of 22
+     - 20 of 20
+   * - ``sal_tracker_reply.sv``
+     - 5 of 5
+     - 32 of 32
    * - ``sal_tracker_sched.sv``
      - 15 of 15
      - 10 of 10
@@ -731,21 +739,17 @@ cover points were hit.
      - 8 of 8
      - 28 of 28
    * - ``sal_tracker_table.sv``
-     - 25 of 25
-     - 6 of 6
+     - 5 of 5
+     - 0 of 0
    * - ``common/``, six files
      - 23 of 23
      - 44 of 44
    * - Total
-     - 602 of 605 (99.5%)
-     - 842 of 844 (99.8%)
+     - 607 of 610 (99.5%)
+     - 860 of 862 (99.8%)
 
 ``sal_home_node.sv``, ``sal_snoop_filter.sv`` and the packages hold no
-statement blocks of their own and do not appear. The tracker rows were
-measured before ``sal_tracker_entry.sv`` and ``sal_tracker_table.sv`` were
-split into ``sal_tracker_array.sv``, ``sal_tracker_collate.sv`` and
-``sal_tracker_reply.sv``, and have not been measured per file since. Table 10
-lists the points
+statement blocks of their own and do not appear. Table 10 lists the points
 that no test reaches. The condition of each was read from the annotated
 source of the hole line and its neighbours only.
 
