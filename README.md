@@ -152,10 +152,10 @@ the filter clear. Every bound that a test checks is computed in
 | Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 89% | 90% (known issue) | `make test`, bandwidth_with_writebacks |
 | Read bandwidth, 120-cycle memory | 79% | reported | `make test`, bandwidth |
 | Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
-| Seven ports on eight lines, slowest cluster, I/O and held I/O request | 1,111 (385), 1,113 (221), 830 (720) cycles | 2,000 cycles | `make test`, hammer |
+| Seven ports on eight lines, slowest cluster, I/O and held I/O request | 1,111 (464), 1,113 (180), 945 (686) cycles | 2,000 cycles | `make test`, hammer |
 | I/O requests held by the per-line limit with clusters joining the line, slowest cluster, I/O and held I/O request | 572 (572), 296 (296), 1,174 (879) cycles | 2,000 cycles | `make test`, hammer_held_io |
-| Seven ports on eight lines, broadcast mode, slowest cluster, I/O and held I/O request | 1,163 (559), 1,153 (299), 1,175 (909) cycles | reported | `make test`, hammer_broadcast |
-| Three I/O ports with eight requests each, half on one hot line, slowest cluster, I/O and held I/O request | 1,124 (380), 1,139 (116), 1,321 (856) cycles | 2,000 cycles | `make test`, hot_line_io_storm |
+| Seven ports on eight lines, broadcast mode, slowest cluster, I/O and held I/O request | 1,185 (487), 1,171 (227), 1,051 (937) cycles | reported | `make test`, hammer_broadcast |
+| Three I/O ports with eight requests each, half on one hot line, slowest cluster, I/O and held I/O request | 1,113 (373), 1,138 (115), 1,327 (836) cycles | 2,000 cycles | `make test`, hot_line_io_storm |
 | Request of IO0 behind its own held request | 1,273 cycles, 872 from the handshake, against 5,738 for the terms of the test | section 6.2 | `make test`, held_port_wait |
 | Wait of a ready response behind responses waiting for collation | 17 cycles against 212 | section 6.2 | `make test`, collation_holds_r |
 | Wait of a ready response behind responses started before their last beat (DR37), memory beats spread over 32 cycles | 46 cycles against 212, never more than one started response ahead | section 6.2 | `make test`, review4_ready_behind_started |
