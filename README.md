@@ -19,7 +19,7 @@ issues.
 |---|---|---|
 | Lint, elaboration, the whole test list with coverage, mutants and proofs | Pass | `.ci/run` |
 | Protocol and pipeline models | Pass, each within five minutes on two cores | `make model` |
-| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | LAYOUT_STATE | `make pnr` |
+| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_mem_port passes. sal_mbd is routed with no DRC violation and misses WC setup by 1.3 ps. sal_regs passes under the budgets of the RTL before the final changes. The snoop engine and the ingress were still in routing, and the snoop filter, the tracker table and the line data buffer were not laid out | `make pnr` |
 | One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the RTL before the fill hold of section 4.1 | `make gate` |
 | Full-size design synthesized and timed | Synthesized, worst setup slack -927.8 ps before placement | `make synth SIZE=full` |
 
