@@ -106,7 +106,8 @@ the copy builds its own testbench. A row that survives and is neither proved
 nor waived is marked in its reason column as a known issue. It still runs in
 every `make mutants`, is listed in the known issues and does not fail the run.
 No row is so marked. M01 is killed by dvm_complete_queue_full, and M08 by
-stress_mixed_stalled.
+readshared_random, since stress_mixed_stalled no longer reaches it once a
+tracker waits for its last fill beat.
 
 No test can kill M02 or M30, which change a reset value that is written
 before it is read. Each of these rows is proved instead by its own
