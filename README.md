@@ -19,7 +19,7 @@ issues.
 |---|---|---|
 | Lint, elaboration, the whole test list with coverage, mutants and proofs | Pass | `.ci/run` |
 | Protocol and pipeline models | Pass, each within five minutes on two cores | `make model` |
-| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_mem_port passes. sal_mbd is routed with no DRC violation and misses WC setup by 1.3 ps. sal_regs passes under the budgets of the RTL before the final changes. The snoop engine and the ingress were still in routing, and the snoop filter, the tracker table and the line data buffer were not laid out | `make pnr` |
+| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_mem_port passes. sal_mbd is routed with no DRC violation and misses WC setup by 1.3 ps. sal_regs passes under the budgets of the RTL before the final changes. The snoop engine and the ingress were stopped in routing, and the snoop filter, the tracker table and the line data buffer were not laid out | `make pnr` |
 | One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the RTL before the fill hold of section 4.1 | `make gate` |
 | Full-size design synthesized and timed | Synthesized, worst setup slack -927.8 ps before placement | `make synth SIZE=full` |
 
@@ -171,8 +171,8 @@ the filter clear. Every bound that a test checks is computed in
 | RTL lines and branches covered, 6 points excluded | 99.5% (607 of 610), 99.8% (860 of 862) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 2 proved equivalent and 2 waived, of 30 | every row | `make mutants` |
-| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 506 s beside the simulations and mutants | every property | `make formal` |
-| `.ci/run` on a clean clone with an empty HOME, eight cores and two cores (taskset, JOBS=2) | 15.7 min on eight cores for the final tree, shared with a layout and a full-size synthesis (load average 12 falling to 5), 25.8 min on eight cores at a load average of 8 to 27, and 51.4 min on two cores at a load average of 10 to 27 on the tree before the final merge | 30 min, 90 min | `.ci/run` |
+| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 501 s beside the simulations and mutants | every property | `make formal` |
+| `.ci/run` on a clean clone with an empty HOME and CI=true, eight cores and two cores (taskset, JOBS=2) | 13.1 min on eight cores, alone on the machine (lint and elab 204 s, coverage 779 s, mutants 616 s, proofs 501 s, side by side), and 53.7 min on two cores with the other six cores busy with two layouts (lint and elab 342 s, coverage 1,325 s, mutants 728 s, proofs 820 s, one after the other). The two-core run was made on the final tree with M08 still naming stress_mixed_stalled, which it failed. The row then took readshared_random, which the eight-core run passed | 30 min, 90 min | `.ci/run` |
 | Message model, states and run time on two cores | 4,412,630, 229 s (load average about 30) | 300 s | `make model` |
 | Pipeline model, states and run time on two cores | 1,461,912, 131 s (load average about 30) | 300 s | `make model` |
 
@@ -345,7 +345,7 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the budgets of the final RTL sal_mem_port passes `make pnr`. sal_mbd is routed with no DRC violation but misses WC setup by 1.3 ps on o_b[32], which a flop drives directly. Its 210 ps share has to hold the clock to output of the flop (97 ps), three buffers (86 ps) that the hold repair adds for the 60 ps output hold, and the output buffer (28 ps). The snoop engine and the ingress were being laid out when this was written, and the register file, snoop filter and tracker table had not started, because the machine's memory holds only two or three detailed routes at once. The first run of the snoop engine stopped in detailed routing when the machine ran out of memory. The line data buffer was not laid out, because its RTL is being changed and it has more than 40,000 cells. |
+| Layout incomplete | Under the budgets of the final RTL sal_mem_port passes `make pnr`. sal_mbd is routed with no DRC violation but misses WC setup by 1.3 ps on o_b[32], which a flop drives directly. Its 210 ps share has to hold the clock to output of the flop (97 ps), three buffers (86 ps) that the hold repair adds for the 60 ps output hold, and the output buffer (28 ps). The snoop engine (in detailed routing, +4.0 ps WC setup after CTS) and the ingress (in global routing) were stopped to free the machine's memory for the final CI run, and the register file, snoop filter and tracker table had not started under these budgets, because the machine's memory holds only two or three detailed routes at once. An earlier run of the snoop engine stopped in detailed routing when the machine ran out of memory. The line data buffer was not laid out, because its RTL is being changed and it has more than 40,000 cells. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -927.8 ps (total negative slack -142.6 ns). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
