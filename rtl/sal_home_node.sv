@@ -220,7 +220,6 @@ module sal_home_node
   sal_snoop_done_t                            snoop_done;
   logic              [NUM_TRACKERS-1:0]       snoop_data_pending;
   logic              [NUM_TRACKERS-1:0]       fill_pending;
-  logic              [NUM_TRACKERS-1:0]       line_data_pending;
   logic                                       dvm_job_valid;
   logic                                       dvm_job_ready;
   sal_dvm_job_t                               dvm_job;
@@ -329,9 +328,6 @@ module sal_home_node
   // Tracker table
   // ==========================================================================
 
-  // Snoop data and fill beats still to land keep their tracker and line
-  assign line_data_pending = snoop_data_pending | fill_pending;
-
   sal_tracker_table #(
     .NUM_CLUSTERS          (NUM_CLUSTERS),
     .NUM_PORTS             (NUM_PORTS),
@@ -372,7 +368,7 @@ module sal_home_node
     .o_snoop_job           (snoop_job),
     .i_snoop_done_valid    (snoop_done_valid),
     .i_snoop_done          (snoop_done),
-    .i_snoop_data_pending  (line_data_pending),
+    .i_snoop_data_pending  (snoop_data_pending),
     .o_mem_request_valid   (mem_request_valid),
     .i_mem_request_ready   (mem_request_ready),
     .o_mem_request         (mem_request),
@@ -394,6 +390,7 @@ module sal_home_node
     .o_stream_error        (stream_error),
     .i_read_done_valid     (read_done_valid),
     .i_read_done           (read_done),
+    .i_fill_pending        (fill_pending),
     .o_b_valid             (port_b_valid),
     .i_b_ready             (port_b_ready),
     .o_b                   (port_b),

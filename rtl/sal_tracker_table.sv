@@ -77,6 +77,7 @@ module sal_tracker_table
     output logic             [ NUM_TRACKERS-1:0] o_stream_error,
     input  logic             [    NUM_PORTS-1:0] i_read_done_valid,
     input  sal_read_done_t   [    NUM_PORTS-1:0] i_read_done,
+    input  logic             [ NUM_TRACKERS-1:0] i_fill_pending,
 
     // B channels and acknowledges
     output logic                [   NUM_PORTS-1:0] o_b_valid,
@@ -120,6 +121,10 @@ module sal_tracker_table
   logic              [   NUM_TRACKERS-1:0]                    started_now;
   sal_snoop_job_t    [   NUM_TRACKERS-1:0]                    entry_job;
   sal_mem_request_t  [   NUM_TRACKERS-1:0]                    entry_mem;
+
+  // Snoop data and fill beats still to land keep their tracker and line
+  logic              [   NUM_TRACKERS-1:0]                    line_data_pending;
+  assign line_data_pending = i_snoop_data_pending | i_fill_pending;
 
   // ==========================================================================
   // Allocation and admission
@@ -475,7 +480,7 @@ module sal_tracker_table
       .i_snoop_tracker         (snoop_tracker),
       .i_snoop_done_valid      (i_snoop_done_valid),
       .i_snoop_done            (i_snoop_done),
-      .i_snoop_data_pending    (i_snoop_data_pending),
+      .i_snoop_data_pending    (line_data_pending),
       .i_mem_load              (mem_load),
       .i_mem_accept            (mem_scheduled_accept),
       .i_mem_tracker           (mem_tracker),

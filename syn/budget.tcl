@@ -86,6 +86,24 @@ foreach instance [dict keys $units] {
 }
 puts "budget: [llength $crossings] unit output bits drive other units"
 
+# A crossing through a cell of the top level lies in no unit's share, so the
+# top level may hold no cell with an input (tie cells have none)
+set glue {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} continue
+  foreach pin [get_pins -quiet -of_objects $cell] {
+    if {[get_property $pin direction] eq "input"} {
+      lappend glue "[get_full_name $cell] ([get_property $cell ref_name])"
+      break
+    }
+  }
+}
+if {[llength $glue] > 0} {
+  puts "budget: error: [llength $glue] top-level cells lie between units: [join $glue {, }]"
+  exit 1
+}
+puts "budget: no logic at the top level"
+
 proc sal_arrival {pin} {
   return [expr {max([get_property $pin arrival_max_rise], [get_property $pin arrival_max_fall])}]
 }

@@ -13,19 +13,26 @@ set clk_period  2353
 
 # Every connection between two units, or between a unit and the outside of
 # the block, splits one period. The driver keeps its share from the clock edge
-# to its output port, and the receiver keeps the rest, less the reserve, from
-# its input port to a flop. Output max plus input max is then the period plus
-# the reserve on every connection.
+# to its output port, and the receiver keeps the rest, less the reserve for
+# wire and skew, from its input port to a flop.
 set wire_reserve    150
 set skew_reserve     50
-set jitter_reserve   50
-set reserve         [expr {$wire_reserve + $skew_reserve + $jitter_reserve}]
+set reserve         [expr {$wire_reserve + $skew_reserve}]
 set default_share   1050
 
+# Clock uncertainty applies to every path of a unit, port paths included.
+# Each end of a crossing sees it in its own check, so the driver's output max
+# delay gives it back and a composed path pays it once. A hold path launches
+# and captures on one edge, where period jitter cancels.
+set setup_uncertainty 50
+set hold_uncertainty  20
+
 # Every output holds its old value for output_hold after the edge, and a
-# receiver counts on that less the skew between the two clock trees.
+# receiver counts on that less the skew between the two clock trees. The
+# receiver's input min delay gives back the hold uncertainty that the driver
+# already holds.
 set output_hold     60
-set input_min       [expr {$output_hold - $skew_reserve}]
+set input_min       [expr {$output_hold - $skew_reserve + $hold_uncertainty}]
 
 # Connections between units take their split from syn/budget_table.tcl.
 # Each row gives the driving unit and port, the driver's share in ps and
@@ -46,6 +53,8 @@ if {[info exists ::env(SDC_FILE)]} {
 # ============================================================================
 
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks $clk_name]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks $clk_name]
 
 # ============================================================================
 # Port delays
@@ -71,7 +80,8 @@ set inputs   [all_inputs -no_clocks]
 
 set_input_delay  -max [expr {$reserve + $default_share}]    {*}$io_clock $inputs
 set_input_delay  -min $input_min                            {*}$io_clock $inputs
-set_output_delay -max [expr {$clk_period - $default_share}] {*}$io_clock [all_outputs]
+set_output_delay -max [expr {$clk_period - $default_share - $setup_uncertainty}] {*}$io_clock \
+  [all_outputs]
 set_output_delay -min [expr {-$output_hold}]                {*}$io_clock [all_outputs]
 
 # A port named in the table must exist, so that a renamed port fails the run
@@ -91,7 +101,7 @@ set design $::env(DESIGN_NAME)
 
 foreach {driver_unit driver_port share receivers} $budget_table {
   if {$design eq $driver_unit} {
-    set_output_delay -max [expr {$clk_period - $share}] {*}$io_clock \
+    set_output_delay -max [expr {$clk_period - $share - $setup_uncertainty}] {*}$io_clock \
       [sal_budget_ports $driver_unit $driver_port]
   }
   foreach {receiver_unit receiver_port} $receivers {
