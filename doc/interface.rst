@@ -66,7 +66,8 @@ in the three configurations built from the same design.
      - 2
      - 1
    * - ``SF_SETS``
-     - Filter sets, split over two banks by set index bit 0
+     - Filter sets. A line's set is its line address (address bits 6
+       upward) modulo ``SF_SETS``, split over the two banks by set bit 0.
      - 2,048
      - 256
      - 4
@@ -920,7 +921,7 @@ Table 17 lists what the testbench checks on the block's side of these rules.
    * - Each AC carries a snoop opcode of Table 10
      - Cluster model
    * - No snoop arrives for a line between the cluster's response on it and
-       its acknowledge
+       its acknowledge, unless the request was refused (section 5.5)
      - Cluster model
    * - No more than ``SNOOPS_IN_FLIGHT`` snoops are outstanding, and
        ``SNP_DVM_COMPLETE`` arrives only while the cluster has a Sync
@@ -963,8 +964,10 @@ Dirty data that the requester may not take, whether from that response or a
 later one, is written to memory as a posted write.
 
 **Granted state.** For ReadClean, ReadNotSharedDirty and ReadShared, IsShared
-is 1 when another cluster in the domain is still marked present after the
-filter update, and it is 0 in all other responses. The filter
+is decided at the filter update from the clusters then in the domain. It is 1
+when another of them is still marked present after the update, so a cluster
+whose snoop is later dropped because it has left the domain (section 10.3,
+step 3) still counts. IsShared is 0 in all other responses. The filter
 over-approximates, so IsShared can be 1 when no other cache holds the line.
 PassDirty is 1 only when the forwarded snoop response passed dirty data and
 the request is ReadShared, ReadUnique or a CleanUnique performed as
@@ -995,10 +998,12 @@ throughout.
      - Tracker freed
    * - Any cluster request
      - At the acknowledge (RACK or WACK)
-     - At the acknowledge
+     - At the acknowledge, but not before memory has returned all four
+       beats of any line read it made
    * - I/O read or dataless request
      - At the R handshake with RLAST
-     - At the R handshake with RLAST
+     - At the R handshake with RLAST, but not before memory has returned
+       all four beats of any line read it made
    * - I/O write
      - When its snoops are collated and its memory write has been taken
      - At the B handshake
@@ -1400,6 +1405,8 @@ including posted writes of dirty data.
 
 A cluster request keeps its line until its acknowledge. The block therefore
 never snoops a cluster for a line between the cluster's response on it and the
+acknowledge. A refused request (section 8) is not placed in its line queue and
+holds no line, so snoops to the line may arrive between its response and its
 acknowledge.
 
 5.6 Cases that meet on one line or resource
@@ -1523,13 +1530,15 @@ requests only down to ``NUM_RESERVED``, so without this rule a steady
 writeback stream would keep all other requests out.
 
 **Rule R6.** An I/O port may have at most ``IO_LINE_LIMIT`` requests in the
-queue of one line. A request counts from its admission until it releases the
-line (Table 18), so an I/O write stops counting once its memory write has been
-taken. A request over the limit is refused at admission and waits in its
-port's address register. It keeps no place in the line order while it waits.
-Once its own port's request on the line releases the line, it is admitted at
-the tail of the line queue like a new arrival (section 5.2). Without the
-limit, I/O requests could fill all normal trackers on one hot line.
+queue of one line. A request counts from its admission until the admission
+check sees it release the line, which is up to four cycles after the event
+that Table 18 gives, so a request of its port to the line that is judged in
+that time is held. A request over the limit is refused at admission and
+waits in its port's address register. It keeps no place in the line order
+while it waits. Once its own port's request on the line releases the line, it
+is admitted at the tail of the line queue like a new arrival (section 5.2).
+Without the limit, I/O requests could fill all normal trackers on one hot
+line.
 
 **Rule R7.** Each requester port holds at most one address request in its
 address register at the ingress. AR and AW READY of a port are driven from
@@ -1545,10 +1554,11 @@ address register and the AW waits in a second register (the hold register)
 until the AR has left. For line order (section 5.2) and for barriers
 (Table 25), the AW counts as handshaken in the cycle in which it enters the
 address register, and its wait in the hold register is a term of the bounds
-of section 6.2. AW READY is also low while four accepted writes of the port
-still wait for W beats, so an accepted write never waits for room to route
-its W data. The rule keeps one request per port ahead of any other request at
-the admission register, which bounds ``t_A``.
+of section 6.2. A write holds one of the four W slots of its port from its
+admission until its last W beat has been written into the line buffer. AW
+READY is also low while all four slots are held, so an accepted write never
+waits for room to route its W data. The rule keeps one request per port ahead
+of any other request at the admission register, which bounds ``t_A``.
 
 6.2 Line request bound
 ----------------------
@@ -1606,9 +1616,11 @@ in its port's address or hold register. A cluster request has ``m = 0``.
    that.
 4. A request that ``r`` waits for through rule R6 was admitted before the
    held request entered the address register, so by step 3 it releases the
-   line within ``(N + 1) x S``. The held request is refused within ``t_A``
-   and is admitted within ``t_A`` of that release. Each of the ``m`` requests
-   thus adds ``t_A + (N + 1) x S``.
+   line within ``(N + 1) x S``, and the admission check sees the release up
+   to four cycles later (rule R6). The held request is refused within
+   ``t_A`` and is admitted within ``t_A`` of the cycle in which the check
+   sees the release. Each of the ``m`` requests thus adds
+   ``t_A + (N + 1) x S`` and those four cycles.
 
 Counted from the cycle in which ``r`` enters its address register, a line
 request therefore responds within
@@ -1620,13 +1632,16 @@ and its bound from the first VALID is
 ``T(m) = W + T_E(m)``
 
 The term ``t_Q`` is counted for every request, although only a cluster
-request can meet it.
+request can meet it. For an I/O request it covers the four cycles of step 4
+for each of the ``m`` requests while ``4 x m`` does not exceed ``t_Q``, which
+holds for every row of Table 28.
 
 A cluster request and an I/O request that is not held and finds no held
 request of its port ahead have ``m = 0``. For the ``k``-th of a run of
-requests of one I/O port to one line, each sent before the one ahead has
-released the line, ``m = k - 1``. The cost of such a run falls on the port
-that sends it, and ``T(0)`` holds for every other request.
+requests of one I/O port to one line, each sent before the admission check
+has seen the one ahead release the line, ``m = k - 1``. The cost of such a
+run falls on the port that sends it, and ``T(0)`` holds for every other
+request.
 
 **Line buffer banks.** The line buffer has one bank for each beat of a line,
 and each bank takes one write and gives one read per cycle. Its writers are
@@ -2058,10 +2073,12 @@ request with no DVM request of its own ahead.
 WriteBack, WriteClean, WriteEvict or Evict keeps the line until that request's
 B and answers snoops to it as if the request had not been issued. When the
 block serves the request it checks the requester's presence bit. A clear bit
-means an earlier invalidating snoop already took the line, so the request is
-stale: its W data is dropped, memory is not written and the B is OKAY. A set
-bit means the data is current, because another cluster can write the line only
-after invalidating this one. WriteEvict data is never written to memory,
+means an earlier invalidating snoop already took the line, or that the bit was
+cleared without a snoop after the requester left the domain, for example by
+the reuse of its entry (section 4.9). Either way the request is stale: its W
+data is dropped, memory is not written and the B is OKAY. A set bit means the
+data is current, because another cluster can write the line only after
+invalidating this one. WriteEvict data is never written to memory,
 because a UniqueClean line is already current there.
 
 **Race rule 2 (CleanUnique that lost its copy).** A clear presence bit at the
@@ -2123,14 +2140,18 @@ later snoops to the line from that state. It may issue the request again.
      - SLVERR, no state change
      - ``ERR_LINE_CROSS`` (6)
    * - New coherent, maintenance or DVM message or Sync request from a
-       cluster whose enable is clear
+       cluster whose enable is clear (section 10.3, step 2)
      - SLVERR, no state change
      - ``ERR_CLUSTER_DISABLED`` (8)
-   * - Second barrier outstanding on a channel, or second DVM Sync
+   * - Second barrier outstanding on a channel when the half reaches
+       sal_mbd, between 3 and ``t_B`` cycles after its handshake
+       (section 6.4), or second DVM Sync (section 4.8)
      - SLVERR, no state change
      - ``ERR_SECOND_OUTSTANDING`` (7)
    * - Memory read error
-     - SLVERR on R, filter update kept
+     - SLVERR on R when the error is on a beat that the request returns,
+       and possibly when it is on another beat of the line read. Logged
+       once. Filter update kept.
      - ``ERR_MEM_READ`` (9)
    * - Memory write error on a requester write or a cleaning request
      - SLVERR on B or R
@@ -2202,10 +2223,9 @@ reset is asserted and until the clear ends:
 
 * the READY signals of the requester ports (AR, AW, W, CR, CD) are low, and
   RACK and WACK are ignored,
-* no VALID is asserted on R, B, AC or any memory port channel, and the memory
-  R and B READY are low,
-* ``o_apb_pready`` is low while reset is asserted, and the APB port works
-  during the clear.
+* no VALID is asserted on R, B, AC or any memory port channel,
+* ``o_apb_pready`` and the memory R and B READY are low while reset is
+  asserted, and the APB port works during the clear.
 
 The requester READY signals rise no more than ``SF_SETS / 2 + 4`` cycles after
 the first edge that samples ``i_rst_n`` high. A request that is valid in the
@@ -2415,12 +2435,16 @@ both modes, so the mode can be changed at any time.
 A cluster is *in the domain* while its enable is set and during phase one of a
 drain. Clearing a cluster's enable starts the drain:
 
-1. Software first cleans and invalidates the cluster's cache.
-2. Software clears the cluster's bit in CLUSTER_EN. Phase one starts. The
-   cluster's new coherent, maintenance, DVM message and DVM Sync requests get
-   SLVERR. Its writebacks, non-snooping requests, barriers and DVM Complete are
-   still served, so a late flush is not lost. The cluster is still snooped and
-   still receives DVM snoops.
+1. Software cleans and invalidates the cluster's cache. This must be
+   complete, with the B of every writeback received, before step 2.
+2. Software clears the cluster's bit in CLUSTER_EN. Phase one starts. A
+   coherent, maintenance, DVM message or DVM Sync request of the cluster gets
+   SLVERR if the enable is clear in the cycle in which the request is chosen
+   from its address register for admission, which is at the earliest the
+   cycle after its handshake. Its writebacks, non-snooping requests,
+   barriers and DVM Complete are still served, but a writeback that arrives
+   after the cluster has left the domain may be dropped as stale (race
+   rule 1). The cluster is still snooped and still receives DVM snoops.
 3. Phase one ends when the cluster's input buffers are empty, no tracker holds
    its request, no Sync waits for its DVM Complete, and (rule R5) no barrier,
    DVM message or Sync that it issued is outstanding, up to its CR to the DVM
@@ -2454,11 +2478,12 @@ starting at each of the four beats.
 Bandwidth is the number of R beats taken on both memory ports divided by twice
 the cycles of a window of at least 10,000 cycles, started after the first R
 beat. All ports stream whole-line reads to distinct lines spread over both
-memory ports, once with cold caches and once with warm caches in which each
-fill evicts a line, and once with a single read ID per port. Memory answers
-within 32 cycles, and R is always ready. The same test run with 120-cycle
-memory and in broadcast mode is reported beside the target, with no target for
-itself.
+memory ports, once with cold caches, once with warm caches and once with a
+single read ID per port. With warm caches each cluster fill is preceded by an
+Evict of one of that cluster's clean lines, and the filter has room for the
+fill. Memory answers within 32 cycles, and R is always ready. The same test
+run with 120-cycle memory and in broadcast mode is reported beside the target,
+with no target for itself.
 
 Table 32 gives the targets. No figure has been measured yet.
 
