@@ -88,6 +88,7 @@ module sal_tracker_table
     input  sal_write_response_t [   NUM_PORTS-1:0] i_mbd_b,
     input  logic                [NUM_CLUSTERS-1:0] i_rack,
     input  logic                [NUM_CLUSTERS-1:0] i_wack,
+    input  logic                                   i_ack_enable,
 
     // Status
     output logic       [        NUM_PORTS-1:0][NUM_TRACKERS-1:0] o_port_pending,
@@ -121,6 +122,12 @@ module sal_tracker_table
   logic              [   NUM_TRACKERS-1:0]                    started_now;
   sal_snoop_job_t    [   NUM_TRACKERS-1:0]                    entry_job;
   sal_mem_request_t  [   NUM_TRACKERS-1:0]                    entry_mem;
+
+  // Acknowledges count once the filter clear has ended
+  logic              [   NUM_CLUSTERS-1:0]                    rack_open;
+  logic              [   NUM_CLUSTERS-1:0]                    wack_open;
+  assign rack_open = i_rack & {NUM_CLUSTERS{i_ack_enable}};
+  assign wack_open = i_wack & {NUM_CLUSTERS{i_ack_enable}};
 
   // Snoop data and fill beats still to land keep their tracker and line
   logic              [   NUM_TRACKERS-1:0]                    line_data_pending;
@@ -387,8 +394,8 @@ module sal_tracker_table
       .o_mbd_b_ready    (o_mbd_b_ready),
       .i_mbd_b          (i_mbd_b),
       .i_read_done_valid(i_read_done_valid[NUM_CLUSTERS-1:0]),
-      .i_rack           (i_rack),
-      .i_wack           (i_wack),
+      .i_rack           (rack_open),
+      .i_wack           (wack_open),
       .o_rack_tail      (rack_tail),
       .o_wack_tail      (wack_tail),
       .o_rack           (rack),
