@@ -12,94 +12,102 @@ module sal_home_node_gate_tb;
   localparam int RESET_CYCLES = 8;
   localparam int KNOWN_CYCLES = 400;
 
-  logic                 clk;
-  logic                 rst_n;
+  logic clk;
+  logic rst_n;
 
-  logic [ CLUSTERS-1:0] cluster_ar_ready;
-  logic [ CLUSTERS-1:0] cluster_aw_ready;
-  logic [ CLUSTERS-1:0] cluster_w_ready;
-  logic [ CLUSTERS-1:0] cluster_r_valid;
-  logic [ CLUSTERS-1:0] cluster_b_valid;
-  logic [ CLUSTERS-1:0] cluster_ac_valid;
-  logic [ CLUSTERS-1:0] cluster_cr_ready;
-  logic [ CLUSTERS-1:0] cluster_cd_ready;
-  logic [ IO_PORTS-1:0] io_ar_ready;
-  logic [ IO_PORTS-1:0] io_aw_ready;
-  logic [ IO_PORTS-1:0] io_w_ready;
-  logic [ IO_PORTS-1:0] io_r_valid;
-  logic [ IO_PORTS-1:0] io_b_valid;
-  logic [MEM_PORTS-1:0] mem_ar_valid;
-  logic [MEM_PORTS-1:0] mem_r_ready;
-  logic [MEM_PORTS-1:0] mem_aw_valid;
-  logic [MEM_PORTS-1:0] mem_w_valid;
-  logic [MEM_PORTS-1:0] mem_b_ready;
-  logic                 apb_pready;
-  logic                 apb_pslverr;
-  logic                 interrupt;
+  // Each control output drives its own field, so the checked vectors take
+  // their widths from the ports and no bit can be cut off.
 
-  logic [         31:0] valids;
-  logic [         31:0] readies;
-  int                   failures;
+  // Outputs that must be low while every input is idle
+  struct packed {
+    logic [CLUSTERS-1:0]  cluster_r;
+    logic [CLUSTERS-1:0]  cluster_b;
+    logic [CLUSTERS-1:0]  cluster_ac;
+    logic [IO_PORTS-1:0]  io_r;
+    logic [IO_PORTS-1:0]  io_b;
+    logic [MEM_PORTS-1:0] mem_ar;
+    logic [MEM_PORTS-1:0] mem_aw;
+    logic [MEM_PORTS-1:0] mem_w;
+    logic                 apb_pslverr;
+    logic                 interrupt;
+  } valids;
+
+  // Outputs that only need to be known
+  struct packed {
+    logic [CLUSTERS-1:0]  cluster_ar;
+    logic [CLUSTERS-1:0]  cluster_aw;
+    logic [CLUSTERS-1:0]  cluster_w;
+    logic [CLUSTERS-1:0]  cluster_cr;
+    logic [CLUSTERS-1:0]  cluster_cd;
+    logic [IO_PORTS-1:0]  io_ar;
+    logic [IO_PORTS-1:0]  io_aw;
+    logic [IO_PORTS-1:0]  io_w;
+    logic [MEM_PORTS-1:0] mem_r;
+    logic [MEM_PORTS-1:0] mem_b;
+    logic                 apb_pready;
+  } readies;
+
+  int failures;
 
   // Idle inputs with every READY asserted. Payload outputs are left open.
   sal_home_node u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cluster_ar_valid('0),
-      .o_cluster_ar_ready(cluster_ar_ready),
+      .o_cluster_ar_ready(readies.cluster_ar),
       .i_cluster_ar      ('0),
-      .o_cluster_r_valid (cluster_r_valid),
+      .o_cluster_r_valid (valids.cluster_r),
       .i_cluster_r_ready ('1),
       .o_cluster_r       (),
       .i_cluster_aw_valid('0),
-      .o_cluster_aw_ready(cluster_aw_ready),
+      .o_cluster_aw_ready(readies.cluster_aw),
       .i_cluster_aw      ('0),
       .i_cluster_w_valid ('0),
-      .o_cluster_w_ready (cluster_w_ready),
+      .o_cluster_w_ready (readies.cluster_w),
       .i_cluster_w       ('0),
-      .o_cluster_b_valid (cluster_b_valid),
+      .o_cluster_b_valid (valids.cluster_b),
       .i_cluster_b_ready ('1),
       .o_cluster_b       (),
-      .o_cluster_ac_valid(cluster_ac_valid),
+      .o_cluster_ac_valid(valids.cluster_ac),
       .i_cluster_ac_ready('1),
       .o_cluster_ac      (),
       .i_cluster_cr_valid('0),
-      .o_cluster_cr_ready(cluster_cr_ready),
+      .o_cluster_cr_ready(readies.cluster_cr),
       .i_cluster_cr      ('0),
       .i_cluster_cd_valid('0),
-      .o_cluster_cd_ready(cluster_cd_ready),
+      .o_cluster_cd_ready(readies.cluster_cd),
       .i_cluster_cd      ('0),
       .i_cluster_rack    ('0),
       .i_cluster_wack    ('0),
       .i_io_ar_valid     ('0),
-      .o_io_ar_ready     (io_ar_ready),
+      .o_io_ar_ready     (readies.io_ar),
       .i_io_ar           ('0),
-      .o_io_r_valid      (io_r_valid),
+      .o_io_r_valid      (valids.io_r),
       .i_io_r_ready      ('1),
       .o_io_r            (),
       .i_io_aw_valid     ('0),
-      .o_io_aw_ready     (io_aw_ready),
+      .o_io_aw_ready     (readies.io_aw),
       .i_io_aw           ('0),
       .i_io_w_valid      ('0),
-      .o_io_w_ready      (io_w_ready),
+      .o_io_w_ready      (readies.io_w),
       .i_io_w            ('0),
-      .o_io_b_valid      (io_b_valid),
+      .o_io_b_valid      (valids.io_b),
       .i_io_b_ready      ('1),
       .o_io_b            (),
-      .o_mem_ar_valid    (mem_ar_valid),
+      .o_mem_ar_valid    (valids.mem_ar),
       .i_mem_ar_ready    ('1),
       .o_mem_ar          (),
       .i_mem_r_valid     ('0),
-      .o_mem_r_ready     (mem_r_ready),
+      .o_mem_r_ready     (readies.mem_r),
       .i_mem_r           ('0),
-      .o_mem_aw_valid    (mem_aw_valid),
+      .o_mem_aw_valid    (valids.mem_aw),
       .i_mem_aw_ready    ('1),
       .o_mem_aw          (),
-      .o_mem_w_valid     (mem_w_valid),
+      .o_mem_w_valid     (valids.mem_w),
       .i_mem_w_ready     ('1),
       .o_mem_w           (),
       .i_mem_b_valid     ('0),
-      .o_mem_b_ready     (mem_b_ready),
+      .o_mem_b_ready     (readies.mem_b),
       .i_mem_b           ('0),
       .i_apb_psel        (1'b0),
       .i_apb_penable     (1'b0),
@@ -107,43 +115,15 @@ module sal_home_node_gate_tb;
       .i_apb_paddr       ('0),
       .i_apb_pwdata      ('0),
       .o_apb_prdata      (),
-      .o_apb_pready      (apb_pready),
-      .o_apb_pslverr     (apb_pslverr),
-      .o_interrupt       (interrupt)
+      .o_apb_pready      (readies.apb_pready),
+      .o_apb_pslverr     (valids.apb_pslverr),
+      .o_interrupt       (valids.interrupt)
   );
 
   initial begin
     clk = 1'b0;
     forever #1.1765 clk = ~clk;
   end
-
-  // Outputs that must be low while every input is idle, and outputs that only
-  // need to be known
-  assign valids = 32'({
-    cluster_r_valid,
-    cluster_b_valid,
-    cluster_ac_valid,
-    io_r_valid,
-    io_b_valid,
-    mem_ar_valid,
-    mem_aw_valid,
-    mem_w_valid,
-    apb_pslverr,
-    interrupt
-  });
-  assign readies = 32'({
-    cluster_ar_ready,
-    cluster_aw_ready,
-    cluster_w_ready,
-    cluster_cr_ready,
-    cluster_cd_ready,
-    io_ar_ready,
-    io_aw_ready,
-    io_w_ready,
-    mem_r_ready,
-    mem_b_ready,
-    apb_pready
-  });
 
   // Icarus gives a wrong $isunknown of a concatenation, so an X or Z is found
   // through the reduction instead. The check runs past the filter clear.
