@@ -59,9 +59,9 @@ package sal_progress_test_pkg;
       return request.hold_rank == 0 ? 1 : 2;
     endfunction
 
-    // Every request against its own bound, and a request that is not held
-    // also against the limit given
-    function void add(sal_tb_request request, int bound, int limit);
+    // Every request against its own bound and against the limit given, held
+    // I/O requests only if held_limit is set
+    function void add(sal_tb_request request, int bound, int limit, bit held_limit = 1'b1);
       int     kind = class_of(request);
       longint took = request.done_edge - request.addr_valid_edge;
       if (request.addr_valid_edge < 0 || !request.done)
@@ -83,11 +83,12 @@ package sal_progress_test_pkg;
                 took,
                 bound
                 ));
-      if (kind != 2 && limit > 0 && took > longint'(limit))
+      if ((kind != 2 || held_limit) && limit > 0 && took > longint'(limit))
         tb_fail($sformatf(
-                "%s: %s took %0d cycles from its first VALID, above %0d",
+                "%s: %s of rank %0d took %0d cycles from its first VALID, above %0d",
                 name,
                 request.describe(),
+                request.hold_rank,
                 took,
                 limit
                 ));
@@ -115,12 +116,12 @@ package sal_progress_test_pkg;
 
   // Line requests only, because barriers and DVM have bounds of their own
   function automatic void tally_ports(sal_tb_env env, progress_tally tally, terms_t terms,
-                                      int limit);
+                                      int limit, bit held_limit = 1'b1);
     for (int index = 0; index < NUM_PORTS; index++)
     foreach (env.port[index].done_log[position]) begin
       sal_tb_request request = env.port[index].done_log[position];
       if (is_mbd_op(request.opcode)) continue;
-      tally.add(request, request_bound(request, terms), limit);
+      tally.add(request, request_bound(request, terms), limit, held_limit);
     end
   endfunction
 
@@ -170,7 +171,8 @@ package sal_progress_test_pkg;
     env.set_traffic(1'b0);
     env.wait_idle();
 
-    tally_ports(env, tally, terms, HAMMER_LIMIT);
+    // Broadcast mode holds its held I/O requests to their bound alone
+    tally_ports(env, tally, terms, HAMMER_LIMIT, !broadcast);
     tally.report(bound, line_bound(terms, tally.highest_rank));
     env.finish();
   endtask
@@ -256,7 +258,7 @@ package sal_progress_test_pkg;
 
   // Half of the I/O requests go to one line and the rest to seven others,
   // which the clusters read and write too. Every request is held to the bound
-  // of its rank, and those that are not held also to 2,000 cycles.
+  // of its rank and to 2,000 cycles.
   task automatic test_hot_line_io_storm(sal_tb_env env);
     line_t         hot_line = 34'h0_F000;
     line_t         cluster_lines [$];
