@@ -2485,7 +2485,7 @@ fill. Memory answers within 32 cycles, and R is always ready. The same test
 run with 120-cycle memory and in broadcast mode is reported beside the target,
 with no target for itself.
 
-Table 32 gives the targets. No figure has been measured yet.
+Table 32 gives the targets, and the README gives the figures measured.
 
 .. list-table:: Table 32. Targets
    :header-rows: 1
