@@ -671,7 +671,7 @@ module sal_ingress
   else $error("sal_ingress: hold register full with an empty slot");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    admit_valid_r |-> !port_in_barrier[admit_r.port])
+    (port_in_admit & port_in_barrier) == '0)
   else $error("sal_ingress: admission while a barrier of its port waits for sal_mbd");
 
   // R6 holds and wakes
@@ -703,7 +703,8 @@ module sal_ingress
     admit_refuse |-> 32'(admit_r.port) >= NUM_CLUSTERS && admit_r.error == ERR_NONE)
   else $error("sal_ingress: R6 refusal of a cluster or failed request");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_refuse |-> !woken_r[admit_r.port])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_refuse |-> (port_in_admit & woken_r) == '0)
   else $error("sal_ingress: request refused again after its R6 wake");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (line_full_mask_r & ~slot_valid_r) == '0)
@@ -729,7 +730,7 @@ module sal_ingress
   else $error("sal_ingress: W job FIFO overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    admit_valid_r |-> slot_valid_r[admit_r.port])
+    (port_in_admit & ~slot_valid_r) == '0)
   else $error("sal_ingress: admission without its buffer entry");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mbd_valid_r |-> !is_non_snooping_op(
