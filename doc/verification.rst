@@ -512,7 +512,9 @@ test passes or fails by the same rule as in ``make test``, and the figures the
 tests measure are printed after the list in both targets, so CI runs the list
 once, under ``make coverage``. A line of the test list may name testbench
 parameters after its seed (``SF_WAYS=1``), and the tests that share them share
-one build in each target.
+one build in each target. ``PROOF_SIZE=1`` builds the design at the size of
+Table 1, with the models of C0, C1 and IO0 on its ports and the other models
+idle.
 
 6.2 Exclusions
 --------------

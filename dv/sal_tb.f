@@ -22,5 +22,6 @@ dv/tests/sal_progress_test_pkg.sv
 dv/tests/sal_review4_test_pkg.sv
 dv/tests/sal_one_way_test_pkg.sv
 dv/tests/sal_gate_test_pkg.sv
+dv/tests/sal_error_path_test_pkg.sv
 dv/tb/sal_tb.sv
 dv/tb/sal_tb_exit.cpp

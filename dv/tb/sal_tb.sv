@@ -6,13 +6,24 @@ module sal_tb
   import sal_pkg::*;
   import sal_tb_pkg::*;
 #(
-    parameter int SF_WAYS = 16
+    parameter int SF_WAYS    = 16,
+    parameter bit PROOF_SIZE = 1'b0
 );
 
-  localparam int NUM_TRACKERS = 64;
-  localparam int NUM_RESERVED = 8;
-  localparam int NUM_VICTIM_RESERVED = 2;
-  localparam int SF_SETS = 2048;
+  // Block configuration, full size or the proof size of Table 1. At proof
+  // size only C0, C1 and IO0 reach the block, and the other models see a
+  // port that never raises READY or VALID.
+  localparam int DUT_CLUSTERS = PROOF_SIZE ? 2 : NUM_CLUSTERS;
+  localparam int DUT_IO_PORTS = PROOF_SIZE ? 1 : NUM_IO_PORTS;
+  localparam int NUM_TRACKERS = PROOF_SIZE ? 4 : 64;
+  localparam int NUM_RESERVED = PROOF_SIZE ? 2 : 8;
+  localparam int NUM_VICTIM_RESERVED = PROOF_SIZE ? 1 : 2;
+  localparam int SF_SETS = PROOF_SIZE ? 4 : 2048;
+  localparam int FILTER_WAYS = PROOF_SIZE ? 2 : SF_WAYS;
+  localparam int DUT_SNOOPS = PROOF_SIZE ? 2 : SNOOPS_IN_FLIGHT;
+  localparam int MEM_READ_IDS = PROOF_SIZE ? 2 : 32;
+  localparam int MEM_WRITE_IDS = PROOF_SIZE ? 2 : 16;
+  localparam int WRITEBACK_LIMIT = PROOF_SIZE ? 1 : 6;
 
   // ==========================================================================
   // Clock and interfaces
@@ -40,48 +51,48 @@ module sal_tb
   // Port bundles
   // ==========================================================================
 
-  logic        [NUM_CLUSTERS-1:0] cluster_ar_valid;
-  logic        [NUM_CLUSTERS-1:0] cluster_ar_ready;
-  sal_ar_t     [NUM_CLUSTERS-1:0] cluster_ar;
-  logic        [NUM_CLUSTERS-1:0] cluster_r_valid;
-  logic        [NUM_CLUSTERS-1:0] cluster_r_ready;
-  sal_r_t      [NUM_CLUSTERS-1:0] cluster_r;
-  logic        [NUM_CLUSTERS-1:0] cluster_aw_valid;
-  logic        [NUM_CLUSTERS-1:0] cluster_aw_ready;
-  sal_aw_t     [NUM_CLUSTERS-1:0] cluster_aw;
-  logic        [NUM_CLUSTERS-1:0] cluster_w_valid;
-  logic        [NUM_CLUSTERS-1:0] cluster_w_ready;
-  sal_w_t      [NUM_CLUSTERS-1:0] cluster_w;
-  logic        [NUM_CLUSTERS-1:0] cluster_b_valid;
-  logic        [NUM_CLUSTERS-1:0] cluster_b_ready;
-  sal_b_t      [NUM_CLUSTERS-1:0] cluster_b;
-  logic        [NUM_CLUSTERS-1:0] cluster_ac_valid;
-  logic        [NUM_CLUSTERS-1:0] cluster_ac_ready;
-  sal_ac_t     [NUM_CLUSTERS-1:0] cluster_ac;
-  logic        [NUM_CLUSTERS-1:0] cluster_cr_valid;
-  logic        [NUM_CLUSTERS-1:0] cluster_cr_ready;
-  sal_cr_t     [NUM_CLUSTERS-1:0] cluster_cr;
-  logic        [NUM_CLUSTERS-1:0] cluster_cd_valid;
-  logic        [NUM_CLUSTERS-1:0] cluster_cd_ready;
-  sal_cd_t     [NUM_CLUSTERS-1:0] cluster_cd;
-  logic        [NUM_CLUSTERS-1:0] cluster_rack;
-  logic        [NUM_CLUSTERS-1:0] cluster_wack;
+  logic        [DUT_CLUSTERS-1:0] cluster_ar_valid;
+  logic        [DUT_CLUSTERS-1:0] cluster_ar_ready;
+  sal_ar_t     [DUT_CLUSTERS-1:0] cluster_ar;
+  logic        [DUT_CLUSTERS-1:0] cluster_r_valid;
+  logic        [DUT_CLUSTERS-1:0] cluster_r_ready;
+  sal_r_t      [DUT_CLUSTERS-1:0] cluster_r;
+  logic        [DUT_CLUSTERS-1:0] cluster_aw_valid;
+  logic        [DUT_CLUSTERS-1:0] cluster_aw_ready;
+  sal_aw_t     [DUT_CLUSTERS-1:0] cluster_aw;
+  logic        [DUT_CLUSTERS-1:0] cluster_w_valid;
+  logic        [DUT_CLUSTERS-1:0] cluster_w_ready;
+  sal_w_t      [DUT_CLUSTERS-1:0] cluster_w;
+  logic        [DUT_CLUSTERS-1:0] cluster_b_valid;
+  logic        [DUT_CLUSTERS-1:0] cluster_b_ready;
+  sal_b_t      [DUT_CLUSTERS-1:0] cluster_b;
+  logic        [DUT_CLUSTERS-1:0] cluster_ac_valid;
+  logic        [DUT_CLUSTERS-1:0] cluster_ac_ready;
+  sal_ac_t     [DUT_CLUSTERS-1:0] cluster_ac;
+  logic        [DUT_CLUSTERS-1:0] cluster_cr_valid;
+  logic        [DUT_CLUSTERS-1:0] cluster_cr_ready;
+  sal_cr_t     [DUT_CLUSTERS-1:0] cluster_cr;
+  logic        [DUT_CLUSTERS-1:0] cluster_cd_valid;
+  logic        [DUT_CLUSTERS-1:0] cluster_cd_ready;
+  sal_cd_t     [DUT_CLUSTERS-1:0] cluster_cd;
+  logic        [DUT_CLUSTERS-1:0] cluster_rack;
+  logic        [DUT_CLUSTERS-1:0] cluster_wack;
 
-  logic        [NUM_IO_PORTS-1:0] io_ar_valid;
-  logic        [NUM_IO_PORTS-1:0] io_ar_ready;
-  sal_ar_t     [NUM_IO_PORTS-1:0] io_ar;
-  logic        [NUM_IO_PORTS-1:0] io_r_valid;
-  logic        [NUM_IO_PORTS-1:0] io_r_ready;
-  sal_r_t      [NUM_IO_PORTS-1:0] io_r;
-  logic        [NUM_IO_PORTS-1:0] io_aw_valid;
-  logic        [NUM_IO_PORTS-1:0] io_aw_ready;
-  sal_aw_t     [NUM_IO_PORTS-1:0] io_aw;
-  logic        [NUM_IO_PORTS-1:0] io_w_valid;
-  logic        [NUM_IO_PORTS-1:0] io_w_ready;
-  sal_w_t      [NUM_IO_PORTS-1:0] io_w;
-  logic        [NUM_IO_PORTS-1:0] io_b_valid;
-  logic        [NUM_IO_PORTS-1:0] io_b_ready;
-  sal_b_t      [NUM_IO_PORTS-1:0] io_b;
+  logic        [DUT_IO_PORTS-1:0] io_ar_valid;
+  logic        [DUT_IO_PORTS-1:0] io_ar_ready;
+  sal_ar_t     [DUT_IO_PORTS-1:0] io_ar;
+  logic        [DUT_IO_PORTS-1:0] io_r_valid;
+  logic        [DUT_IO_PORTS-1:0] io_r_ready;
+  sal_r_t      [DUT_IO_PORTS-1:0] io_r;
+  logic        [DUT_IO_PORTS-1:0] io_aw_valid;
+  logic        [DUT_IO_PORTS-1:0] io_aw_ready;
+  sal_aw_t     [DUT_IO_PORTS-1:0] io_aw;
+  logic        [DUT_IO_PORTS-1:0] io_w_valid;
+  logic        [DUT_IO_PORTS-1:0] io_w_ready;
+  sal_w_t      [DUT_IO_PORTS-1:0] io_w;
+  logic        [DUT_IO_PORTS-1:0] io_b_valid;
+  logic        [DUT_IO_PORTS-1:0] io_b_ready;
+  sal_b_t      [DUT_IO_PORTS-1:0] io_b;
 
   logic        [             1:0] mem_ar_valid;
   logic        [             1:0] mem_ar_ready;
@@ -99,7 +110,7 @@ module sal_tb
   logic        [             1:0] mem_b_ready;
   sal_mem_b_t  [             1:0] mem_b;
 
-  for (genvar index = 0; index < NUM_CLUSTERS; index++) begin : g_cluster_wires
+  for (genvar index = 0; index < DUT_CLUSTERS; index++) begin : g_cluster_wires
     assign cluster_ar_valid[index]        = g_port[index].port_if.ar_valid;
     assign cluster_ar[index]              = g_port[index].port_if.ar;
     assign g_port[index].port_if.ar_ready = cluster_ar_ready[index];
@@ -128,7 +139,7 @@ module sal_tb
     assign cluster_wack[index]            = g_port[index].port_if.wack;
   end
 
-  for (genvar index = 0; index < NUM_IO_PORTS; index++) begin : g_io_wires
+  for (genvar index = 0; index < DUT_IO_PORTS; index++) begin : g_io_wires
     localparam int PORT = NUM_CLUSTERS + index;
     assign io_ar_valid[index]            = g_port[PORT].port_if.ar_valid;
     assign io_ar[index]                  = g_port[PORT].port_if.ar;
@@ -149,6 +160,24 @@ module sal_tb
     assign g_port[PORT].port_if.ac       = '0;
     assign g_port[PORT].port_if.cr_ready = 1'b0;
     assign g_port[PORT].port_if.cd_ready = 1'b0;
+  end
+
+  // Ports of the testbench that the block does not have at this size
+  for (genvar index = 0; index < NUM_PORTS; index++) begin : g_absent_wires
+    if ((index >= DUT_CLUSTERS && index < NUM_CLUSTERS) || index >= NUM_CLUSTERS + DUT_IO_PORTS)
+    begin : g_absent
+      assign g_port[index].port_if.ar_ready = 1'b0;
+      assign g_port[index].port_if.r_valid  = 1'b0;
+      assign g_port[index].port_if.r        = '0;
+      assign g_port[index].port_if.aw_ready = 1'b0;
+      assign g_port[index].port_if.w_ready  = 1'b0;
+      assign g_port[index].port_if.b_valid  = 1'b0;
+      assign g_port[index].port_if.b        = '0;
+      assign g_port[index].port_if.ac_valid = 1'b0;
+      assign g_port[index].port_if.ac       = '0;
+      assign g_port[index].port_if.cr_ready = 1'b0;
+      assign g_port[index].port_if.cd_ready = 1'b0;
+    end
   end
 
   for (genvar index = 0; index < NUM_MEM_PORTS; index++) begin : g_mem_wires
@@ -174,14 +203,17 @@ module sal_tb
   // ==========================================================================
 
   sal_home_node #(
-      .NUM_CLUSTERS       (NUM_CLUSTERS),
-      .NUM_IO_PORTS       (NUM_IO_PORTS),
+      .NUM_CLUSTERS       (DUT_CLUSTERS),
+      .NUM_IO_PORTS       (DUT_IO_PORTS),
       .NUM_TRACKERS       (NUM_TRACKERS),
       .NUM_RESERVED       (NUM_RESERVED),
       .NUM_VICTIM_RESERVED(NUM_VICTIM_RESERVED),
       .SF_SETS            (SF_SETS),
-      .SF_WAYS            (SF_WAYS),
-      .SNOOPS_IN_FLIGHT   (SNOOPS_IN_FLIGHT)
+      .SF_WAYS            (FILTER_WAYS),
+      .SNOOPS_IN_FLIGHT   (DUT_SNOOPS),
+      .MEM_READ_IDS       (MEM_READ_IDS),
+      .MEM_WRITE_IDS      (MEM_WRITE_IDS),
+      .WRITEBACK_LIMIT    (WRITEBACK_LIMIT)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (sys_if.rst_n),
@@ -293,6 +325,7 @@ module sal_tb
       if (!found) sal_review4_test_pkg::run_review4_test(test_name, env, found);
       if (!found) sal_one_way_test_pkg::run_one_way_test(test_name, env, SF_WAYS, found);
       if (!found) sal_gate_test_pkg::run_gate_test(test_name, env, found);
+      if (!found) sal_error_path_test_pkg::run_error_path_test(test_name, env, PROOF_SIZE, found);
       if (!found) sal_test_pkg::run_test(test_name, env);
     end
   end

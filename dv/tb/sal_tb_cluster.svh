@@ -95,6 +95,7 @@ class sal_tb_cluster extends sal_tb_requester;
   // Error injection: Error on the next snoop to a line or the next DVM
   // snoops, and unmatched CR, CD, RACK and WACK
   bit               snoop_error_lines     [      line_t];
+  bit               spoil_error_data;
   int               dvm_error_answers;
   int               stray_cr;
   int               stray_cd;
@@ -640,8 +641,13 @@ class sal_tb_cluster extends sal_tb_requester;
     snoop.resp.pass_dirty    = pass;
     snoop.resp.data_transfer = data;
     snoop.answered           = 1'b1;
+
+    // Clean data of an erring answer goes out inverted when asked, so that
+    // beats the block may not use differ from memory. Dirty data stays true,
+    // because memory still has to get it.
     if (snoop_error_lines.exists(snoop.line)) begin
       snoop.resp.error = 1'b1;
+      if (spoil_error_data && !pass) snoop.data = ~record.data;
       snoop_error_lines.delete(snoop.line);
     end
     snoops_answered++;

@@ -157,7 +157,17 @@ class sal_tb_requester;
 
     if (port_if.r_valid_q && r_valid_since < 0) r_valid_since = current_edge;
     if (port_if.r_valid_q && port_if.r_ready_q) read_beat(port_if.r_q);
+    if (port_if.b_valid_q) b_offered(port_if.b_q);
     if (port_if.b_valid_q && port_if.b_ready_q) write_response(port_if.b_q);
+  endfunction
+
+  // First B VALID of the oldest write with the ID
+  function void b_offered(sal_b_t b);
+    foreach (writes[index])
+    if (writes[index].id == b.id) begin
+      if (writes[index].first_b_valid_edge < 0) writes[index].first_b_valid_edge = current_edge;
+      return;
+    end
   endfunction
 
   function void address_taken(sal_tb_request request);
@@ -300,8 +310,10 @@ class sal_tb_requester;
     env.progress();
   endfunction
 
+  // A request with response_free may get either response, and its test judges it
   function void check_resp(sal_tb_request request, sal_resp_e resp);
     if (resp != RESP_OKAY) error_responses++;
+    if (request.response_free) return;
     if (resp != RESP_OKAY && !request.error_expected)
       tb_fail($sformatf("%s: %s response to %s", name, resp.name(), request.describe()));
     if (resp == RESP_OKAY && request.error_expected)
@@ -366,6 +378,12 @@ class sal_tb_requester;
   // Drive
   // ==========================================================================
 
+  // The response is seen in the sample of this cycle, so a request behind
+  // it is first presented in the cycle after that handshake
+  function bit waits_for_response(sal_tb_request request);
+    return request.follows != null && !request.follows.done;
+  endfunction
+
   function sal_addr_chan_t address_of(sal_tb_request request);
     sal_addr_chan_t chan;
     chan        = '0;
@@ -383,6 +401,7 @@ class sal_tb_requester;
     virtual sal_tb_port_if port_if = port_vif[port];
     sal_w_t                w;
     bit                    ar_presented;
+    bit                    ar_held_back;
     bit                    aw_presented;
     bit                    aw_held_back;
     bit                    w_held;
@@ -392,7 +411,9 @@ class sal_tb_requester;
     port_if.ar_valid = 1'b0;
     port_if.ar       = '0;
     ar_presented     = ar_queue.size() != 0 && ar_queue[0].addr_valid_edge >= 0;
-    if (ar_queue.size() != 0 && (ar_presented || rng.chance(ar_valid_percent))) begin
+    ar_held_back     = ar_queue.size() != 0 && !ar_presented && waits_for_response(ar_queue[0]);
+    if (ar_queue.size() != 0 && !ar_held_back && (ar_presented || rng.chance(ar_valid_percent)))
+    begin
       if (ar_queue[0].addr_valid_edge < 0) first_valid(ar_queue[0]);
       port_if.ar_valid = 1'b1;
       port_if.ar       = address_of(ar_queue[0]);
@@ -403,6 +424,8 @@ class sal_tb_requester;
     aw_presented     = aw_queue.size() != 0 && aw_queue[0].addr_valid_edge >= 0;
     aw_held_back     = aw_queue.size() != 0 && !aw_presented && aw_queue[0].aw_after_w &&
                        !aw_queue[0].w_sent && current_edge < aw_queue[0].submit_edge + 64;
+    if (aw_queue.size() != 0 && !aw_presented && waits_for_response(aw_queue[0]))
+      aw_held_back = 1'b1;
     if (aw_queue.size() != 0 && !aw_held_back && (aw_presented || rng.chance(aw_valid_percent)))
     begin
       if (aw_queue[0].addr_valid_edge < 0) first_valid(aw_queue[0]);
