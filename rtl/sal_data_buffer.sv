@@ -341,6 +341,7 @@ module sal_data_buffer
   byte_mask_t [NUM_BANKS-1:0]                  bank_write_strb;
   byte_mask_t [NUM_BANKS-1:0]                  bank_write_mask;
   logic       [NUM_BANKS-1:0]                  bank_write_error;
+  logic       [NUM_BANKS-1:0]                  bank_write_hold;
   logic       [NUM_BANKS-1:0]                  bank_write_pass_dirty;
   logic       [NUM_BANKS-1:0]                  bank_data_write_valid;
   logic       [NUM_BANKS-1:0][NUM_WRITERS-1:0] write_grant;
@@ -385,6 +386,7 @@ module sal_data_buffer
       bank_write_data[bank]       = '0;
       bank_write_strb[bank]       = '0;
       bank_write_error[bank]      = 1'b0;
+      bank_write_hold[bank]       = 1'b0;
       bank_write_pass_dirty[bank] = 1'b0;
       for (int writer = 0; writer < NUM_WRITERS; writer++) begin
         bank_write_tracker[bank] |= write_grant[bank][writer] ?
@@ -395,7 +397,7 @@ module sal_data_buffer
         bank_write_strb[bank] |= write_grant[bank][port] ? i_w_write[port].strb : '0;
       end
       for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-        bank_write_error[bank] |= write_grant[bank][SNOOP_BASE+cluster] &&
+        bank_write_hold[bank] |= write_grant[bank][SNOOP_BASE+cluster] &&
             i_snoop_data[cluster].error;
         bank_write_pass_dirty[bank] |= write_grant[bank][SNOOP_BASE+cluster] &&
             i_snoop_data[cluster].pass_dirty;
@@ -405,8 +407,11 @@ module sal_data_buffer
       end
     end
 
+    // Erring snoop data is kept only for its write-back. It marks no beat as
+    // written and passes no stream, so the line is forwarded from a fill.
     assign bank_write_is_data[bank] = write_grant[bank][NUM_WRITERS-1:SNOOP_BASE] != '0;
-    assign bank_data_write_valid[bank] = bank_write_valid[bank] && bank_write_is_data[bank];
+    assign bank_data_write_valid[bank] = bank_write_valid[bank] && bank_write_is_data[bank] &&
+        !bank_write_hold[bank];
 
     // Snoop data and fills go under the inverse of byte-valid so W bytes survive
     assign valid_bytes = byte_valid_r[bank][bank_write_tracker[bank]];

@@ -336,7 +336,8 @@ package sal_pkg;
     logic [MAX_CLUSTERS-1:0]    targets;
   } sal_snoop_job_t;
 
-  // dirty_dropped marks dirty data in a response that was drained, not written
+  // dirty_dropped marks dirty data the requester may not take, because its
+  // response was drained or had Error
   typedef struct packed {
     logic [TRACKER_WIDTH-1:0] tracker;
     logic                     data_seen;

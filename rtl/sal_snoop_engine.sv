@@ -516,20 +516,38 @@ module sal_snoop_engine
   end
 
   // ==========================================================================
-  // First data response per tracker
+  // Line writer per tracker
   // ==========================================================================
 
+  // Data without Error is usable. Erring data is never a source, but erring
+  // dirty data still goes into the line for its write-back, where the buffer
+  // keeps it off the R streams. Either kind claims the line, so two CD
+  // bursts never meet in one row.
   logic [NUM_TRACKERS-1:0] claimed_r;
+  logic [NUM_CLUSTERS-1:0] response_usable;
+  logic [NUM_CLUSTERS-1:0] response_kept;
 
-  // Among same-cycle data responses for one tracker the lowest cluster wins
   always_comb begin
     for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      response_write[cluster] = !response_entry[cluster].is_dvm &&
+      response_usable[cluster] = response_valid[cluster] && !response_entry[cluster].is_dvm &&
+          i_cr[cluster].resp.data_transfer && !i_cr[cluster].resp.error;
+      response_kept[cluster] = response_valid[cluster] && !response_entry[cluster].is_dvm &&
+          i_cr[cluster].resp.data_transfer &&
+          (!i_cr[cluster].resp.error || i_cr[cluster].resp.pass_dirty);
+    end
+  end
+
+  // Among same-cycle responses for one tracker usable data wins, then the
+  // lowest cluster
+  always_comb begin
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      response_write[cluster] = response_kept[cluster] &&
                                 !claimed_r[TRACKER_BITS'(response_entry[cluster].id)];
-      for (int other = 0; other < cluster; other++) begin
-        if (response_valid[other] && i_cr[other].resp.data_transfer &&
-            !response_entry[other].is_dvm &&
-            response_entry[other].id == response_entry[cluster].id) begin
+      for (int other = 0; other < NUM_CLUSTERS; other++) begin
+        if (other != cluster && response_kept[other] &&
+            response_entry[other].id == response_entry[cluster].id &&
+            (response_usable[other] && !response_usable[cluster] ||
+             response_usable[other] == response_usable[cluster] && other < cluster)) begin
           response_write[cluster] = 1'b0;
         end
       end
@@ -621,14 +639,17 @@ module sal_snoop_engine
         for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
           if (response_valid[cluster] && !response_entry[cluster].is_dvm &&
               32'(response_entry[cluster].id) == tracker) begin
-            if (i_cr[cluster].resp.data_transfer) begin
-              claimed_r[tracker]   <= 1'b1;
+            if (response_kept[cluster]) begin
+              claimed_r[tracker] <= 1'b1;
+            end
+            if (response_usable[cluster] && response_write[cluster]) begin
               data_seen_r[tracker] <= 1'b1;
             end
             if (i_cr[cluster].resp.pass_dirty) begin
               pass_dirty_r[tracker] <= 1'b1;
             end
-            if (i_cr[cluster].resp.pass_dirty && !response_write[cluster]) begin
+            if (i_cr[cluster].resp.pass_dirty &&
+                (!response_write[cluster] || i_cr[cluster].resp.error)) begin
               dirty_dropped_r[tracker] <= 1'b1;
             end
             if (i_cr[cluster].resp.is_shared) begin
@@ -882,7 +903,7 @@ module sal_snoop_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_accept |-> 32'(i_job.tracker) < NUM_TRACKERS &&
                    pending_r[TRACKER_BITS'(i_job.tracker)] == '0 &&
-                   data_pending_r[TRACKER_BITS'(i_job.tracker)] == '0 &&
+                   (data_pending_r[TRACKER_BITS'(i_job.tracker)] & job_targets) == '0 &&
                    !done_ready_r[TRACKER_BITS'(i_job.tracker)])
   else $error("sal_snoop_engine: job for a tracker whose snoops are still open");
 
@@ -895,6 +916,37 @@ module sal_snoop_engine
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(dvm_count_r) <= DVM_SLOTS)
   else $error("sal_snoop_engine: DVM slots overflow");
+
+  // Erring data reaches the line only as dirty data to write back, and never
+  // counts as the data of its request
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_error_data_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      response_valid[cluster] && i_cr[cluster].resp.error && response_write[cluster]
+      |-> i_cr[cluster].resp.pass_dirty && !response_usable[cluster])
+    else $error("sal_snoop_engine: erring clean data from cluster %0d written", cluster);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_data_valid[cluster] && o_data[cluster].error |-> o_data[cluster].pass_dirty)
+    else $error("sal_snoop_engine: erring clean data from cluster %0d sent", cluster);
+  end
+
+  // A tracker counts data only from a usable response that wrote its line
+  for (genvar tracker = 0; tracker < NUM_TRACKERS; tracker++) begin : g_data_seen_checks
+    logic source;
+
+    always_comb begin
+      source = 1'b0;
+      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+        source |= response_usable[cluster] && response_write[cluster] &&
+                  32'(response_entry[cluster].id) == tracker;
+      end
+    end
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(job_accept && 32'(i_job.tracker) == tracker) && !data_seen_r[tracker] |=>
+        data_seen_r[tracker] == $past(source))
+    else $error("sal_snoop_engine: tracker %0d data seen without a usable source", tracker);
+  end
 
   // Registered room against the room of the present counts and DVM wait
   logic [NUM_CLUSTERS-1:0] dvm_hold;

@@ -154,6 +154,11 @@ module sal_tracker_collate
 
   assign victim_snoop_wait = i_victim && i_in_queue && i_head && !snoop_launched_r && !collated_r;
 
+  // Erring dirty data is written back before the line is read again, and the
+  // memory port keeps the read behind that write
+  logic read_next;
+  assign read_next = read_need_r && !write_need_r;
+
   // ==========================================================================
   // Next state
   // ==========================================================================
@@ -288,7 +293,7 @@ module sal_tracker_collate
       snoop_busy_nxt = 1'b0;
       data_seen_nxt  = seen;
       pass_dirty_nxt = pass_dirty_r || i_snoop_pass_dirty;
-      if (!round_two_r && !seen && second_targets_r != '0) begin
+      if (!round_two_r && !seen && !i_snoop_dirty_dropped && second_targets_r != '0) begin
         round_two_nxt  = 1'b1;
         snoop_need_nxt = 1'b1;
       end else begin
@@ -321,7 +326,7 @@ module sal_tracker_collate
     end
     if (i_mem_issue) begin
       mem_queued_nxt = 1'b0;
-      if (read_need_r) begin
+      if (read_next) begin
         read_need_nxt     = 1'b0;
         read_launched_nxt = 1'b1;
       end else begin
@@ -457,8 +462,8 @@ module sal_tracker_collate
                           (snoop_need_r || victim_snoop_wait);
 
   assign o_mem_ready    = i_valid && !mem_queued_r &&
-                          (read_need_r || (write_need_r && (!i_needs_w || w_done_r) &&
-                                           !i_snoop_data_pending));
+                          (read_next || (write_need_r && (!i_needs_w || w_done_r) &&
+                                          !i_snoop_data_pending));
 
   assign o_clear_ready = i_valid && clear_pending_r;
 
@@ -478,7 +483,7 @@ module sal_tracker_collate
   always_comb begin
     o_mem_request.tracker = SELF;
     o_mem_request.line    = i_info.line;
-    if (read_need_r) begin
+    if (read_next) begin
       o_mem_request.is_write   = 1'b0;
       o_mem_request.posted     = 1'b0;
       o_mem_request.full       = 1'b1;
@@ -529,6 +534,10 @@ module sal_tracker_collate
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_filter_response |-> filter_busy_r)
   else $error("sal_tracker_collate %0d: filter response without an op in flight", INDEX);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_issue && !o_mem_request.is_write |-> !write_need_r)
+  else $error("sal_tracker_collate %0d: line read ahead of its write-back", INDEX);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snoop_done |-> snoop_busy_r)
   else $error("sal_tracker_collate %0d: snoop done without a job in flight", INDEX);

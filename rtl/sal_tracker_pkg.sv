@@ -136,9 +136,10 @@ package sal_tracker_pkg;
     return plan;
   endfunction
 
-  // Dirty data the requester cannot take goes to memory, and so does dirty
-  // data in a later response than the forwarded one. The buffer then holds
-  // the forwarded copy, which has the same value.
+  // Dirty data the requester cannot take goes to memory. That includes dirty
+  // data with Error and dirty data in a later response than the forwarded
+  // one. The buffer holds the forwarded copy, which has the same value, or
+  // else the erring data, which a WriteUnique merges under its W bytes.
   function automatic sal_write_plan_t plan_write(sal_opcode_e opcode, logic victim, logic as_unique,
                                                  logic present, logic data_seen, logic pass_dirty,
                                                  logic dirty_dropped);
@@ -161,7 +162,7 @@ package sal_tracker_pkg;
         end
         OP_WRITE_UNIQUE, OP_WRITE_LINE_UNIQUE: begin
           plan.kind = WRITE_WAITED;
-          plan.full = data_seen;
+          plan.full = data_seen || dirty_dropped;
         end
         OP_WRITE_BACK, OP_WRITE_CLEAN: begin
           plan.kind = present ? WRITE_WAITED : WRITE_NONE;
