@@ -933,6 +933,8 @@ module sal_snoop_engine
   // A tracker counts data only from a usable response that wrote its line
   for (genvar tracker = 0; tracker < NUM_TRACKERS; tracker++) begin : g_data_seen_checks
     logic source;
+    logic source_r;
+    logic open_r;
 
     always_comb begin
       source = 1'b0;
@@ -942,9 +944,18 @@ module sal_snoop_engine
       end
     end
 
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        source_r <= 1'b0;
+        open_r   <= 1'b0;
+      end else begin
+        source_r <= source;
+        open_r   <= !(job_accept && 32'(i_job.tracker) == tracker) && !data_seen_r[tracker];
+      end
+    end
+
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(job_accept && 32'(i_job.tracker) == tracker) && !data_seen_r[tracker] |=>
-        data_seen_r[tracker] == $past(source))
+      open_r |-> data_seen_r[tracker] == source_r)
     else $error("sal_snoop_engine: tracker %0d data seen without a usable source", tracker);
   end
 
