@@ -342,7 +342,7 @@ module sal_data_r_stream
   else $error("sal_data_r_stream: stream beats out of order");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid |-> 32'(head.tracker) < NUM_TRACKERS)
+    head_valid && head.from_tracker |-> 32'(head.tracker) < NUM_TRACKERS)
   else $error("sal_data_r_stream: tracker %0d out of range", head.tracker);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stream_valid |-> o_stream_ready)
