@@ -276,6 +276,7 @@ module sal_home_node
   logic              [NUM_PORTS-1:0]          mbd_b_valid;
   logic              [NUM_PORTS-1:0]          mbd_b_ready;
   sal_write_response_t [NUM_PORTS-1:0]        mbd_b;
+  logic              [NUM_PORTS-1:0]          mbd_b_sent;
   logic              [NUM_PORTS-1:0][NUM_TRACKERS-1:0] port_pending;
   logic              [NUM_TRACKERS-1:0]       posted_owed;
 
@@ -400,6 +401,7 @@ module sal_home_node
     .i_mbd_b_valid         (mbd_b_valid),
     .o_mbd_b_ready         (mbd_b_ready),
     .i_mbd_b               (mbd_b),
+    .o_mbd_b_sent          (mbd_b_sent),
     .i_rack                (i_cluster_rack & {NUM_CLUSTERS{filter_clear_done}}),
     .i_wack                (i_cluster_wack & {NUM_CLUSTERS{filter_clear_done}}),
     .o_port_pending        (port_pending),
@@ -620,6 +622,7 @@ module sal_home_node
     .o_b_valid          (mbd_b_valid),
     .i_b_ready          (mbd_b_ready),
     .o_b                (mbd_b),
+    .i_b_sent           (mbd_b_sent),
     .o_cluster_busy     (mbd_cluster_busy),
     .o_error_valid      (error_valid[ERR_SRC_MBD]),
     .o_error_count      (error_count[ERR_SRC_MBD]),

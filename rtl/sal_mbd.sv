@@ -45,6 +45,7 @@ module sal_mbd
     output logic                [NUM_PORTS-1:0] o_b_valid,
     input  logic                [NUM_PORTS-1:0] i_b_ready,
     output sal_write_response_t [NUM_PORTS-1:0] o_b,
+    input  logic                [NUM_PORTS-1:0] i_b_sent,
 
     output logic       [     NUM_CLUSTERS-1:0] o_cluster_busy,
     output logic                               o_error_valid,
@@ -84,11 +85,14 @@ module sal_mbd
     SOURCE_ERROR
   } stream_source_e;
 
-  // R beats owed by kind, each until its handshake at the port
+  // Responses owed by kind, each until its handshake at the port
   typedef struct packed {
+    logic barrier_read;
+    logic barrier_write;
     logic message;
     logic sync;
     logic error;
+    logic error_write;
   } owed_t;
 
   typedef logic [COMPLETE_COUNT_WIDTH-1:0] complete_count_t;
@@ -153,6 +157,7 @@ module sal_mbd
   logic             [       NUM_PORTS-1:0] reject_request;
   logic             [       NUM_PORTS-1:0] reject_grant;
   logic             [       NUM_PORTS-1:0] port_barrier;
+  logic             [       NUM_PORTS-1:0] partner;
   logic                                    reject;
   logic             [PORT_INDEX_WIDTH-1:0] unused_reject_index;
   sal_mbd_request_t                        reject_entry;
@@ -172,12 +177,15 @@ module sal_mbd
     logic complete_full;
     logic slot_busy;
     logic error_free;
+    logic unpaired_valid_r;
+    logic unpaired_write_r;
+    logic unpaired_accepted_r;
 
     assign request_barrier = request_r[port].opcode inside {OP_BARRIER_MEMORY, OP_BARRIER_SYNC};
     assign request_message = request_r[port].opcode == OP_DVM_MESSAGE;
     assign request_sync = request_r[port].opcode == OP_DVM_SYNC;
     assign request_complete = request_r[port].opcode == OP_DVM_COMPLETE;
-    assign error_free = !error_response_valid_r && !owed_r[port].error;
+    assign error_free = !error_response_valid_r && !owed_r[port].error && !owed_r[port].error_write;
 
     if (port < NUM_CLUSTERS) begin : g_cluster
       assign message_full           = message_busy[port] || owed_r[port].message;
@@ -195,13 +203,14 @@ module sal_mbd
     // A second barrier or Sync becomes an error response, which needs the
     // error register. A message waits for its own record instead, and a
     // Complete waits only while COMPLETE_DEPTH of its R beats are owed. A
-    // Sync counts until its R handshake, and a message record is not reused
-    // before that handshake, so one R beat of each of these kinds is owed
-    // at most.
+    // barrier half and a Sync count until their handshake at the port, and a
+    // message record is not reused before its R handshake, so one response
+    // of each of these kinds is owed at most.
     always_comb begin
       slot_busy = 1'b0;
       if (request_barrier) begin
-        slot_busy = barrier_state_r[2*port+int'(request_r[port].is_write)] != BARRIER_IDLE;
+        slot_busy = request_r[port].is_write ? owed_r[port].barrier_write :
+                                               owed_r[port].barrier_read;
       end else if (request_message) begin
         slot_busy = message_full;
       end else if (request_sync) begin
@@ -217,6 +226,31 @@ module sal_mbd
     assign absorb[port] = accept[port] || reject_grant[port];
 
     assign port_barrier[port] = accept[port] && request_barrier;
+
+    // Barrier pairing
+    // The halves of the port pair up in arrival order, refused ones included.
+    // An accepted half skips the other channel only when that channel holds
+    // its own partner, accepted and not yet paired. Where rule 8 is broken
+    // and the pairing is in doubt, the half waits instead. A half never waits
+    // for a later one, so this cannot deadlock.
+    assign partner[port] = unpaired_valid_r && unpaired_accepted_r &&
+        unpaired_write_r != request_r[port].is_write;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        unpaired_valid_r    <= 1'b0;
+        unpaired_write_r    <= 1'b0;
+        unpaired_accepted_r <= 1'b0;
+      end else if (absorb[port] && request_barrier) begin
+        if (unpaired_valid_r && unpaired_write_r != request_r[port].is_write) begin
+          unpaired_valid_r <= 1'b0;
+        end else begin
+          unpaired_valid_r    <= 1'b1;
+          unpaired_write_r    <= request_r[port].is_write;
+          unpaired_accepted_r <= accept[port] && !unpaired_valid_r;
+        end
+      end
+    end
   end
 
   // One refusal a cycle, since the error register is shared
@@ -324,12 +358,14 @@ module sal_mbd
   end
 
   // ==========================================================================
-  // R beats owed
+  // Responses owed
   // ==========================================================================
 
   owed_t [   NUM_PORTS-1:0] owed_set;
   owed_t [   NUM_PORTS-1:0] handshake_r;
   logic  [NUM_CLUSTERS-1:0] complete_handshake_r;
+  logic  [   NUM_PORTS-1:0] b_flight_r;
+  logic  [   NUM_PORTS-1:0] b_barrier_r;
 
   function automatic logic source_done(input logic valid, input sal_read_done_t done,
                                        input stream_source_e source);
@@ -351,6 +387,11 @@ module sal_mbd
         handshake_r[port].error <= source_done(
             i_read_done_valid[port], i_read_done[port], SOURCE_ERROR
         );
+        handshake_r[port].barrier_read <= source_done(
+            i_read_done_valid[port], i_read_done[port], SOURCE_BARRIER
+        );
+        handshake_r[port].barrier_write <= i_b_sent[port] && b_barrier_r[port];
+        handshake_r[port].error_write <= i_b_sent[port] && !b_barrier_r[port];
       end
       for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
         complete_handshake_r[cluster] <=
@@ -366,7 +407,10 @@ module sal_mbd
       owed_set[cluster].sync    = sync_allocate[cluster];
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      owed_set[port].error = reject_grant[port] && !request_r[port].is_write;
+      owed_set[port].barrier_read  = barrier_allocate[2*port];
+      owed_set[port].barrier_write = barrier_allocate[2*port+1];
+      owed_set[port].error         = reject_grant[port] && !request_r[port].is_write;
+      owed_set[port].error_write   = reject_grant[port] && request_r[port].is_write;
     end
   end
 
@@ -406,6 +450,7 @@ module sal_mbd
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_barrier
     localparam int PORT = slot / 2;
+    localparam bit IS_WRITE = slot % 2 == 1;
 
     logic                               sync_r;
     logic            [NUM_TRACKERS-1:0] trackers_r;
@@ -413,6 +458,7 @@ module sal_mbd
     logic            [POSTED_WIDTH-1:0] posted_r;
     logic            [POSTED_WIDTH-1:0] posted_added;
     owed_t                              owed_wait_r;
+    owed_t                              owed_wait_start;
     complete_count_t                    complete_wait_r;
     complete_count_t                    complete_owed_now;
     logic                               complete_handshake;
@@ -446,6 +492,14 @@ module sal_mbd
       end
     end
 
+    // Every owed response of the port except those of this half and its
+    // partner
+    always_comb begin
+      owed_wait_start               = '1;
+      owed_wait_start.barrier_read  = IS_WRITE && !partner[PORT];
+      owed_wait_start.barrier_write = !IS_WRITE && !partner[PORT];
+    end
+
     assign barrier_done = trackers_r == '0 && owed_wait_r == '0 && complete_wait_r == '0 &&
         (!sync_r || posted_r == '0);
 
@@ -467,7 +521,7 @@ module sal_mbd
               barrier_state_r[slot] <= BARRIER_WAIT;
               trackers_r            <= '1;
               posted_r              <= '1;
-              owed_wait_r           <= '1;
+              owed_wait_r           <= owed_wait_start;
               complete_wait_r       <= complete_owed_now;
             end
           end
@@ -553,6 +607,37 @@ module sal_mbd
   );
 
   // ==========================================================================
+  // DVM responses behind barriers
+  // ==========================================================================
+
+  // A message or Sync that a cluster sends while its barrier is outstanding
+  // breaks rule 8. Its R beat then waits for the barrier halves that were
+  // owed when it was taken, and for no later ones.
+  logic [DVM_RESPONSES-1:0] dvm_behind_barrier;
+
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_dvm_order
+    logic [1:0] barriers_owed;
+    logic [1:0] message_wait_r;
+    logic [1:0] sync_wait_r;
+
+    assign barriers_owed = {owed_r[cluster].barrier_write, owed_r[cluster].barrier_read};
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        message_wait_r <= '0;
+        sync_wait_r    <= '0;
+      end else begin
+        message_wait_r <= message_allocate[cluster] ? barriers_owed : message_wait_r & barriers_owed;
+        sync_wait_r <= sync_allocate[cluster] ? barriers_owed : sync_wait_r & barriers_owed;
+      end
+    end
+
+    assign dvm_behind_barrier[cluster]                = message_wait_r != '0;
+    assign dvm_behind_barrier[NUM_CLUSTERS+cluster]   = sync_wait_r != '0;
+    assign dvm_behind_barrier[2*NUM_CLUSTERS+cluster] = 1'b0;
+  end
+
+  // ==========================================================================
   // R responses
   // ==========================================================================
 
@@ -591,7 +676,7 @@ module sal_mbd
     end
     for (int index = 0; index < DVM_RESPONSES; index++) begin
       stream_request[STREAM_DVM+index] = dvm_response_valid[index] &&
-          i_stream_room[index%NUM_CLUSTERS];
+          !dvm_behind_barrier[index] && i_stream_room[index%NUM_CLUSTERS];
       stream_port[STREAM_DVM+index] = PORT_WIDTH'(index % NUM_CLUSTERS);
       stream_id[STREAM_DVM+index] = dvm_response_id[index];
       stream_error[STREAM_DVM+index] = dvm_response_error[index];
@@ -672,11 +757,13 @@ module sal_mbd
   logic [NUM_PORTS-1:0] b_barrier_take;
   logic [NUM_PORTS-1:0] b_error_take;
 
+  // One B of sal_mbd per port is on its way to the port at a time, so each
+  // B handshake reported back belongs to the B sent last
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_b
     logic b_free;
     logic b_error_request;
 
-    assign b_free = !o_b_valid[port] || i_b_ready[port];
+    assign b_free = !b_flight_r[port];
     assign b_error_request = error_response_valid_r && error_response_write_r &&
         error_response_port_r == PORT_WIDTH'(port);
 
@@ -685,9 +772,25 @@ module sal_mbd
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        o_b_valid[port] <= 1'b0;
-      end else if (b_free) begin
-        o_b_valid[port] <= b_barrier_take[port] || b_error_take[port];
+        o_b_valid[port]  <= 1'b0;
+        b_flight_r[port] <= 1'b0;
+      end else begin
+        if (b_barrier_take[port] || b_error_take[port]) begin
+          o_b_valid[port] <= 1'b1;
+        end else if (i_b_ready[port]) begin
+          o_b_valid[port] <= 1'b0;
+        end
+        if (b_barrier_take[port] || b_error_take[port]) begin
+          b_flight_r[port] <= 1'b1;
+        end else if (handshake_r[port].barrier_write || handshake_r[port].error_write) begin
+          b_flight_r[port] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (b_barrier_take[port] || b_error_take[port]) begin
+        b_barrier_r[port] <= b_barrier_take[port];
       end
     end
 
@@ -774,6 +877,19 @@ module sal_mbd
       32'(complete_count_r[cluster]) <= COMPLETE_DEPTH)
     else $error("sal_mbd: cluster %0d owes more DVM Complete beats than the depth", cluster);
   end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !barrier_idle[slot] |-> (slot % 2 == 1 ? owed_r[slot/2].barrier_write :
+                                               owed_r[slot/2].barrier_read))
+    else $error("sal_mbd: barrier slot %0d outstanding but not owed", slot);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_b_sent & ~b_flight_r) == '0)
+  else $error("sal_mbd: B handshake with no B of sal_mbd on its way");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_b_valid & ~b_flight_r) == '0)
+  else $error("sal_mbd: B offered outside its flight");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(b_error_take))
   else $error("sal_mbd: error B on more than one port");

@@ -32,6 +32,7 @@ module sal_tracker_ack
     input  logic                [NUM_PORTS-1:0] i_mbd_b_valid,
     output logic                [NUM_PORTS-1:0] o_mbd_b_ready,
     input  sal_write_response_t [NUM_PORTS-1:0] i_mbd_b,
+    output logic                [NUM_PORTS-1:0] o_mbd_b_sent,
 
     // R last handshakes and acknowledges
     input  logic [NUM_CLUSTERS-1:0]                     i_read_done_valid,
@@ -95,6 +96,7 @@ module sal_tracker_ack
     assign b_handshake[port]      = o_b_valid[port] && i_b_ready[port];
     assign o_b_sent[port]         = b_handshake[port] && b_out[port].from_tracker;
     assign o_b_sent_tracker[port] = b_out[port].tracker;
+    assign o_mbd_b_sent[port]     = b_handshake[port] && !b_out[port].from_tracker;
   end
 
   assign o_mbd_b_ready = o_port_free;

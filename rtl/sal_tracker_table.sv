@@ -85,6 +85,7 @@ module sal_tracker_table
     input  logic                [   NUM_PORTS-1:0] i_mbd_b_valid,
     output logic                [   NUM_PORTS-1:0] o_mbd_b_ready,
     input  sal_write_response_t [   NUM_PORTS-1:0] i_mbd_b,
+    output logic                [   NUM_PORTS-1:0] o_mbd_b_sent,
     input  logic                [NUM_CLUSTERS-1:0] i_rack,
     input  logic                [NUM_CLUSTERS-1:0] i_wack,
 
@@ -381,6 +382,7 @@ module sal_tracker_table
       .i_mbd_b_valid    (i_mbd_b_valid),
       .o_mbd_b_ready    (o_mbd_b_ready),
       .i_mbd_b          (i_mbd_b),
+      .o_mbd_b_sent     (o_mbd_b_sent),
       .i_read_done_valid(i_read_done_valid[NUM_CLUSTERS-1:0]),
       .i_rack           (i_rack),
       .i_wack           (i_wack),

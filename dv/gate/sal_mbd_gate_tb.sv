@@ -67,6 +67,7 @@ module sal_mbd_gate_tb;
       .o_b_valid             (b_valid),
       .i_b_ready             ({PORTS{1'b1}}),
       .o_b                   (b),
+      .i_b_sent              ({PORTS{1'b0}}),
       .o_cluster_busy        (cluster_busy),
       .o_error_valid         (error_valid),
       .o_error_count         (error_count),
