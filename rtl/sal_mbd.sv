@@ -451,6 +451,10 @@ module sal_mbd
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_barrier
     localparam int PORT = slot / 2;
     localparam bit IS_WRITE = slot % 2 == 1;
+    localparam owed_t READ_HALF = '{barrier_read: 1'b1, default: 1'b0};
+    localparam owed_t WRITE_HALF = '{barrier_write: 1'b1, default: 1'b0};
+    localparam owed_t OWN_HALF = IS_WRITE ? WRITE_HALF : READ_HALF;
+    localparam owed_t OTHER_HALF = IS_WRITE ? READ_HALF : WRITE_HALF;
 
     logic                               sync_r;
     logic            [NUM_TRACKERS-1:0] trackers_r;
@@ -492,15 +496,11 @@ module sal_mbd
       end
     end
 
-    // Every owed response of the port except those of this half and its
-    // partner
-    always_comb begin
-      owed_wait_start               = '1;
-      owed_wait_start.barrier_read  = IS_WRITE && !partner[PORT];
-      owed_wait_start.barrier_write = !IS_WRITE && !partner[PORT];
-    end
+    // Every owed response of the port but those of this half and its partner.
+    // The half itself is owed from its allocation, so the check leaves it out.
+    assign owed_wait_start = partner[PORT] ? ~OTHER_HALF : '1;
 
-    assign barrier_done = trackers_r == '0 && owed_wait_r == '0 && complete_wait_r == '0 &&
+    assign barrier_done = trackers_r == '0 && (owed_wait_r & ~OWN_HALF) == '0 && complete_wait_r == '0 &&
         (!sync_r || posted_r == '0);
 
     // The masks start full and are narrowed every cycle, so the first cycle

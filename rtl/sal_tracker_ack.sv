@@ -96,7 +96,15 @@ module sal_tracker_ack
     assign b_handshake[port]      = o_b_valid[port] && i_b_ready[port];
     assign o_b_sent[port]         = b_handshake[port] && b_out[port].from_tracker;
     assign o_b_sent_tracker[port] = b_out[port].tracker;
-    assign o_mbd_b_sent[port]     = b_handshake[port] && !b_out[port].from_tracker;
+
+    // Registered, so that BREADY has no path into sal_mbd
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_mbd_b_sent[port] <= 1'b0;
+      end else begin
+        o_mbd_b_sent[port] <= b_handshake[port] && !b_out[port].from_tracker;
+      end
+    end
   end
 
   assign o_mbd_b_ready = o_port_free;
