@@ -500,8 +500,8 @@ module sal_mbd
     // The half itself is owed from its allocation, so the check leaves it out.
     assign owed_wait_start = partner[PORT] ? ~OTHER_HALF : '1;
 
-    assign barrier_done = trackers_r == '0 && (owed_wait_r & ~OWN_HALF) == '0 && complete_wait_r == '0 &&
-        (!sync_r || posted_r == '0);
+    assign barrier_done = trackers_r == '0 && (owed_wait_r & ~OWN_HALF) == '0 &&
+        complete_wait_r == '0 && (!sync_r || posted_r == '0);
 
     // The masks start full and are narrowed every cycle, so the first cycle
     // of the wait takes the snapshot. A tracker, write ID or R beat that
@@ -616,19 +616,19 @@ module sal_mbd
   logic [DVM_RESPONSES-1:0] dvm_behind_barrier;
 
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_dvm_order
-    logic [1:0] barriers_owed;
+    logic [1:0] halves_owed;
     logic [1:0] message_wait_r;
     logic [1:0] sync_wait_r;
 
-    assign barriers_owed = {owed_r[cluster].barrier_write, owed_r[cluster].barrier_read};
+    assign halves_owed = {owed_r[cluster].barrier_write, owed_r[cluster].barrier_read};
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         message_wait_r <= '0;
         sync_wait_r    <= '0;
       end else begin
-        message_wait_r <= message_allocate[cluster] ? barriers_owed : message_wait_r & barriers_owed;
-        sync_wait_r <= sync_allocate[cluster] ? barriers_owed : sync_wait_r & barriers_owed;
+        message_wait_r <= message_allocate[cluster] ? halves_owed : message_wait_r & halves_owed;
+        sync_wait_r <= sync_allocate[cluster] ? halves_owed : sync_wait_r & halves_owed;
       end
     end
 
