@@ -1283,7 +1283,12 @@ responses like any other.
      - Behaviour
    * - Memory barrier
      - Each half is answered on its channel once all requests that the port
-       issued before it have sent their responses.
+       issued before it have sent their responses. These include a half of
+       an earlier barrier on the other channel, but not the other half of
+       its own barrier. Halves pair in their order of arrival at sal_mbd,
+       refused halves included. Where the port has sent more halves on one
+       channel than on the other (requester rule 8 broken), a half may also
+       wait for the other half of its own barrier.
    * - Synchronization barrier
      - As a memory barrier, and each half also waits for the memory B of
        every posted write owed by the requests that the port issued before
@@ -1312,7 +1317,10 @@ takes one DVM job at a time, into the snoop queues of all its targets at once,
 so every cluster receives the DVM snoops in the order in which the jobs were
 taken.
 When no other cluster is in the domain, the R beat and, for a Sync, the DVM
-Complete snoop follow without waiting.
+Complete snoop follow without waiting. A DVM message or Sync that a cluster
+sends while its own barrier is outstanding breaks requester rule 8, and its R
+beat then follows the answers of the barrier halves that were outstanding when
+it reached sal_mbd.
 
 A Sync stops counting against its originator at the later of the CR handshake
 of its ``SNP_DVM_COMPLETE`` snoop and the R handshake of the Sync, whatever
@@ -2143,7 +2151,8 @@ later snoops to the line from that state. It may issue the request again.
        cluster whose enable is clear (section 10.3, step 2)
      - SLVERR, no state change
      - ``ERR_CLUSTER_DISABLED`` (8)
-   * - Second barrier outstanding on a channel when the half reaches
+   * - Barrier half while an earlier half of its port on the same channel
+       has not had its R or B handshake, judged when the half reaches
        sal_mbd, between 3 and ``t_B`` cycles after its handshake
        (section 6.4), or second DVM Sync (section 4.8)
      - SLVERR, no state change
@@ -2180,7 +2189,16 @@ Complete of a cluster whose enable is clear are served normally.
 A snoop response with Error set makes the response of its request SLVERR,
 whether or not the erring response carried data. The request otherwise
 completes as it would without the error. Its filter update is kept, and its
-data comes from another holder or from memory. A data read (ReadOnce,
+data comes from another holder or from memory. The data of an erring response
+is never forwarded. Among responses of one request that arrive in one cycle,
+a response without Error is taken before an erring one. Erring dirty data
+(PassDirty set) still hands over the duty to write the line back. If a
+response without Error passed the line in an earlier cycle or the same one,
+the erring data is dropped and that line is written back instead. Otherwise
+the erring data is written to memory, under the W bytes of a WriteUnique,
+before the line is read from memory, and data from a later response of the
+request is dropped, so a data read returns the written line with PassDirty 0.
+A data read (ReadOnce,
 ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, and a CleanUnique
 performed as ReadUnique) carries the error on at least its last R beat.
 CleanUnique, MakeUnique, CleanShared, CleanInvalid and MakeInvalid carry it
