@@ -3,11 +3,12 @@
 set budget_table {
   sal_data_buffer    o_drain_data                   210 {sal_mem_port i_drain_data}
   sal_data_buffer    o_drain_data_valid             200 {sal_mem_port i_drain_data_valid}
-  sal_data_buffer    o_drain_ready                  340 {sal_mem_port i_drain_ready}
-  sal_data_buffer    o_fill_ready                   490 {sal_mem_port i_fill_ready}
-  sal_data_buffer    o_mbd_stream_ready             310 {sal_mbd i_stream_ready}
+  sal_data_buffer    o_drain_ready                  310 {sal_mem_port i_drain_ready}
+  sal_data_buffer    o_fill_pending                 380 {sal_tracker_table i_fill_pending}
+  sal_data_buffer    o_fill_ready                   500 {sal_mem_port i_fill_ready}
+  sal_data_buffer    o_mbd_stream_ready             300 {sal_mbd i_stream_ready}
   sal_data_buffer    o_read_done                    250 {sal_mbd i_read_done sal_tracker_table i_read_done}
-  sal_data_buffer    o_read_done_valid             1470 {sal_mbd i_read_done_valid sal_tracker_table i_read_done_valid}
+  sal_data_buffer    o_read_done_valid             1420 {sal_mbd i_read_done_valid sal_tracker_table i_read_done_valid}
   sal_data_buffer    o_snoop_data_ready             380 {sal_snoop_engine i_data_ready}
   sal_data_buffer    o_stream_room                  260 {sal_mbd i_stream_room sal_tracker_table i_stream_room}
   sal_data_buffer    o_w_write_ready                420 {sal_ingress i_w_write_ready}
@@ -19,66 +20,66 @@ set budget_table {
   sal_ingress        o_error_valid                  210 {sal_regs i_error_count sal_regs i_error_valid}
   sal_ingress        o_mbd_request                  220 {sal_mbd i_request}
   sal_ingress        o_mbd_valid                    220 {sal_mbd i_request_valid}
-  sal_ingress        o_port_idle                    410 {sal_regs i_port_idle}
+  sal_ingress        o_port_idle                    420 {sal_regs i_port_idle}
   sal_ingress        o_w_write                      570 {sal_data_buffer i_w_write}
   sal_ingress        o_w_write_valid                320 {sal_data_buffer i_w_write_valid}
   sal_mbd            o_b                            210 {sal_tracker_table i_mbd_b}
   sal_mbd            o_b_valid                      210 {sal_tracker_table i_mbd_b_valid}
-  sal_mbd            o_cluster_busy                 460 {sal_regs i_cluster_mbd_busy}
-  sal_mbd            o_dvm_job                      210 {sal_snoop_engine i_dvm_job}
+  sal_mbd            o_cluster_busy                 490 {sal_regs i_cluster_mbd_busy}
+  sal_mbd            o_dvm_job                      220 {sal_snoop_engine i_dvm_job}
   sal_mbd            o_dvm_job_valid                210 {sal_snoop_engine i_dvm_job_valid}
   sal_mbd            o_error                        210 {sal_regs i_error}
   sal_mbd            o_error_count                  210 {sal_regs i_error_count}
   sal_mbd            o_error_valid                  200 {sal_regs i_error_valid}
-  sal_mbd            o_port_ready                   240 {sal_ingress i_mbd_port_ready}
-  sal_mbd            o_stream                       210 {sal_data_buffer i_mbd_stream sal_tracker_table i_mbd_stream_port}
-  sal_mbd            o_stream_valid                 220 {sal_data_buffer i_mbd_stream_valid sal_tracker_table i_mbd_stream_valid}
-  sal_mem_port       o_drain                        500 {sal_data_buffer i_drain}
-  sal_mem_port       o_drain_valid                  370 {sal_data_buffer i_drain_valid}
+  sal_mbd            o_port_ready                   230 {sal_ingress i_mbd_port_ready}
+  sal_mbd            o_stream                       220 {sal_data_buffer i_mbd_stream sal_tracker_table i_mbd_stream_port}
+  sal_mbd            o_stream_valid                 210 {sal_data_buffer i_mbd_stream_valid sal_tracker_table i_mbd_stream_valid}
+  sal_mem_port       o_drain                        510 {sal_data_buffer i_drain}
+  sal_mem_port       o_drain_valid                  380 {sal_data_buffer i_drain_valid}
   sal_mem_port       o_error                        520 {sal_regs i_error}
   sal_mem_port       o_error_valid                  220 {sal_regs i_error_count sal_regs i_error_valid}
   sal_mem_port       o_fill                         540 {sal_data_buffer i_fill}
-  sal_mem_port       o_fill_valid                   210 {sal_data_buffer i_fill_valid}
+  sal_mem_port       o_fill_valid                   220 {sal_data_buffer i_fill_valid}
   sal_mem_port       o_posted_issue                 210 {sal_mbd i_posted_issue}
   sal_mem_port       o_posted_issue_tracker         210 {sal_mbd i_posted_issue_tracker}
   sal_mem_port       o_posted_pending               350 {sal_mbd i_posted_pending}
   sal_mem_port       o_read_done                    210 {sal_tracker_table i_mem_read_done}
-  sal_mem_port       o_read_done_valid              200 {sal_tracker_table i_mem_read_done_valid}
+  sal_mem_port       o_read_done_valid              210 {sal_tracker_table i_mem_read_done_valid}
   sal_mem_port       o_request_ready                310 {sal_tracker_table i_mem_request_ready}
   sal_mem_port       o_write_done                   210 {sal_tracker_table i_mem_write_done}
-  sal_mem_port       o_write_done_valid             200 {sal_tracker_table i_mem_write_done_valid}
+  sal_mem_port       o_write_done_valid             210 {sal_tracker_table i_mem_write_done_valid}
   sal_mem_port       o_write_posted                 210 {sal_tracker_table i_mem_write_posted}
   sal_mem_port       o_write_posted_valid           210 {sal_tracker_table i_mem_write_posted_valid}
   sal_regs           o_broadcast_mode               210 {sal_snoop_filter i_broadcast_mode sal_tracker_table i_broadcast_mode}
   sal_regs           o_coherence_enable             210 {sal_ingress i_coherence_enable}
   sal_regs           o_in_domain                    220 {sal_ingress i_in_domain sal_mbd i_in_domain sal_snoop_engine i_in_domain sal_snoop_filter i_in_domain sal_tracker_table i_in_domain}
-  sal_snoop_engine   o_cluster_idle                 450 {sal_regs i_cluster_snoop_idle}
+  sal_snoop_engine   o_cluster_idle                 420 {sal_regs i_cluster_snoop_idle}
   sal_snoop_engine   o_data                         240 {sal_data_buffer i_snoop_data}
   sal_snoop_engine   o_data_pending                 260 {sal_tracker_table i_snoop_data_pending}
-  sal_snoop_engine   o_data_valid                   280 {sal_data_buffer i_snoop_data_valid}
-  sal_snoop_engine   o_done                         850 {sal_tracker_table i_snoop_done}
-  sal_snoop_engine   o_done_valid                   530 {sal_tracker_table i_snoop_done_valid}
+  sal_snoop_engine   o_data_valid                   290 {sal_data_buffer i_snoop_data_valid}
+  sal_snoop_engine   o_done                         870 {sal_tracker_table i_snoop_done}
+  sal_snoop_engine   o_done_valid                   580 {sal_tracker_table i_snoop_done_valid}
   sal_snoop_engine   o_dvm_complete_cr              210 {sal_mbd i_dvm_complete_cr}
-  sal_snoop_engine   o_dvm_done                     440 {sal_mbd i_dvm_done}
-  sal_snoop_engine   o_dvm_done_valid               470 {sal_mbd i_dvm_done_valid}
-  sal_snoop_engine   o_dvm_job_ready                400 {sal_mbd i_dvm_job_ready}
+  sal_snoop_engine   o_dvm_done                     430 {sal_mbd i_dvm_done}
+  sal_snoop_engine   o_dvm_done_valid               510 {sal_mbd i_dvm_done_valid}
+  sal_snoop_engine   o_dvm_job_ready                440 {sal_mbd i_dvm_job_ready}
   sal_snoop_engine   o_error                        230 {sal_regs i_error}
   sal_snoop_engine   o_error_count                  210 {sal_regs i_error_count}
   sal_snoop_engine   o_error_valid                  210 {sal_regs i_error_valid}
-  sal_snoop_engine   o_job_room                     210 {sal_tracker_table i_snoop_room}
+  sal_snoop_engine   o_job_room                     200 {sal_tracker_table i_snoop_room}
   sal_snoop_engine   o_job_room_2                   210 {sal_tracker_table i_snoop_room_2}
-  sal_snoop_filter   o_clear_done                   310 {sal_ingress i_enable sal_snoop_engine i_enable}
-  sal_snoop_filter   o_lookup_tracker              1190 {sal_tracker_table i_sf_lookup_tracker}
-  sal_snoop_filter   o_lookup_valid                1570 {sal_tracker_table i_sf_lookup_valid}
+  sal_snoop_filter   o_clear_done                   310 {sal_ingress i_enable sal_snoop_engine i_enable sal_tracker_table i_ack_enable}
+  sal_snoop_filter   o_lookup_tracker              1040 {sal_tracker_table i_sf_lookup_tracker}
+  sal_snoop_filter   o_lookup_valid                1420 {sal_tracker_table i_sf_lookup_valid}
   sal_snoop_filter   o_request_ready                420 {sal_tracker_table i_sf_request_ready}
   sal_snoop_filter   o_response                     210 {sal_tracker_table i_sf_response}
-  sal_snoop_filter   o_response_valid               240 {sal_tracker_table i_sf_response_valid}
+  sal_snoop_filter   o_response_valid               230 {sal_tracker_table i_sf_response_valid}
   sal_snoop_filter   o_victim                       240 {sal_tracker_table i_victim}
   sal_snoop_filter   o_victim_valid                 230 {sal_tracker_table i_victim_valid}
-  sal_tracker_table  o_admit_line_full             1070 {sal_ingress i_admit_line_full}
-  sal_tracker_table  o_admit_ready                 1110 {sal_ingress i_admit_ready}
-  sal_tracker_table  o_admit_tracker                830 {sal_ingress i_admit_tracker}
-  sal_tracker_table  o_cluster_busy                 720 {sal_regs i_cluster_tracker_busy}
+  sal_tracker_table  o_admit_line_full             1010 {sal_ingress i_admit_line_full}
+  sal_tracker_table  o_admit_ready                 1040 {sal_ingress i_admit_ready}
+  sal_tracker_table  o_admit_tracker                720 {sal_ingress i_admit_tracker}
+  sal_tracker_table  o_cluster_busy                 660 {sal_regs i_cluster_tracker_busy}
   sal_tracker_table  o_error                        210 {sal_regs i_error}
   sal_tracker_table  o_error_count                  210 {sal_regs i_error_count}
   sal_tracker_table  o_error_valid                  200 {sal_regs i_error_valid}
@@ -86,19 +87,20 @@ set budget_table {
   sal_tracker_table  o_line_clear_tracker           210 {sal_data_buffer i_clear_tracker}
   sal_tracker_table  o_line_clear_valid             210 {sal_data_buffer i_clear_valid}
   sal_tracker_table  o_mbd_b_ready                  390 {sal_mbd i_b_ready}
-  sal_tracker_table  o_mem_request                  560 {sal_mem_port i_request}
-  sal_tracker_table  o_mem_request_valid            890 {sal_mem_port i_request_valid}
-  sal_tracker_table  o_port_pending                 700 {sal_mbd i_port_pending}
+  sal_tracker_table  o_mbd_b_sent                   210 {sal_mbd i_b_sent}
+  sal_tracker_table  o_mem_request                  460 {sal_mem_port i_request}
+  sal_tracker_table  o_mem_request_valid            760 {sal_mem_port i_request_valid}
+  sal_tracker_table  o_port_pending                 620 {sal_mbd i_port_pending}
   sal_tracker_table  o_port_release                 200 {sal_ingress i_port_release}
-  sal_tracker_table  o_posted_owed                  420 {sal_mbd i_posted_owed}
-  sal_tracker_table  o_sf_cancel                    780 {sal_snoop_filter i_cancel}
-  sal_tracker_table  o_sf_request                   870 {sal_snoop_filter i_request}
-  sal_tracker_table  o_sf_request_valid             830 {sal_snoop_filter i_request_valid}
-  sal_tracker_table  o_snoop_job                    890 {sal_snoop_engine i_job}
-  sal_tracker_table  o_snoop_job_valid              900 {sal_snoop_engine i_job_valid}
+  sal_tracker_table  o_posted_owed                  430 {sal_mbd i_posted_owed}
+  sal_tracker_table  o_sf_cancel                    770 {sal_snoop_filter i_cancel}
+  sal_tracker_table  o_sf_request                   770 {sal_snoop_filter i_request}
+  sal_tracker_table  o_sf_request_valid             780 {sal_snoop_filter i_request_valid}
+  sal_tracker_table  o_snoop_job                    800 {sal_snoop_engine i_job}
+  sal_tracker_table  o_snoop_job_valid              810 {sal_snoop_engine i_job_valid}
   sal_tracker_table  o_stream                       220 {sal_data_buffer i_stream}
-  sal_tracker_table  o_stream_error                 240 {sal_data_buffer i_stream_error}
-  sal_tracker_table  o_stream_final                 530 {sal_data_buffer i_stream_final}
+  sal_tracker_table  o_stream_error                 250 {sal_data_buffer i_stream_error}
+  sal_tracker_table  o_stream_final                 490 {sal_data_buffer i_stream_final}
   sal_tracker_table  o_stream_valid                 220 {sal_data_buffer i_stream_valid}
   sal_tracker_table  o_victim_grant                 210 {sal_snoop_filter i_victim_grant}
   sal_tracker_table  o_victim_placed                210 {sal_snoop_filter i_victim_placed}
