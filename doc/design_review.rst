@@ -583,9 +583,10 @@ specification. Table 6 lists the faults found.
        their clock trees. An input minimum delay of half a period also
        leaves the receiving unit without hold buffers.
      - High
-     - The output maximum delay of the driver and the input maximum delay
-       of the receiver add up to at least one period plus a reserve of
-       250 ps for wire, skew and uncertainty. One row per connection sets
+     - The driver's share and the receiver's share add up to one period
+       less a reserve of 200 ps for wire and skew and the 50 ps setup
+       uncertainty of the clock, which every unit path carries. One row per
+       connection sets
        both sides, with the driver's share taken from the composed
        layout-size netlist timed with the reserve on every crossing (make
        budget). An input minimum delay is no larger than the shortest

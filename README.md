@@ -87,7 +87,7 @@ The RTL file list is `rtl/sal_home_node.f` and the testbench list is
 | `make synth SIZE=full` or `SIZE=layout` | OpenROAD flow synthesis on ASAP7 at 425 MHz |
 | `make pnr` or `UNIT=<module>` | Layout of each unit at layout size with the OpenROAD flow, checked for routing, DRC and slack at both corners, and the gate-level simulation of the units that have one (outside CI) |
 | `make gate` | Simulates the layout-size netlist of `make synth SIZE=layout` the test gate_mixed in Verilator on the netlist flattened to the cells' Liberty functions, and the reset check from X in Icarus with the platform's cell models (outside CI) |
-| `make budget` | Synthesizes every unit and the block at layout size, times the composed block with the reserve on every crossing between units and writes the connection budgets of `syn/budget_table.tcl` (outside CI) |
+| `make budget` | Synthesizes every unit and the block at layout size, times the composed block with the reserve on every crossing between units and writes the connection budgets of `syn/budget_table.tcl`, and fails on a composed path that misses or on logic in the top level (outside CI) |
 
 The mutant table holds deliberate test bugs, one line each, drawn by
 `dv/mutants/draw.sh` with a fixed random source. A unit gets its share of the
@@ -149,8 +149,8 @@ the filter clear. Every bound that a test checks is computed in
 | Unloaded filter hit, request handshake to ACVALID | 5 cycles | 5 | `make test`, latency |
 | First forwarded CD beat to RVALID | 3 cycles | 3 | `make test`, latency and forward_offsets |
 | Broadcast mode: miss, hit, CD to R | 11, 5, 3 cycles | reported | `make test`, latency |
-| Read bandwidth of both memory ports, 32-cycle memory, cold, warm, single ID | 100%, 91%, 100% | 90% | `make test`, bandwidth |
-| Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 89% | 90% (known issue) | `make test`, bandwidth_with_writebacks |
+| Read bandwidth of both memory ports, 32-cycle memory, cold, warm, single ID | 100%, 91%, 100% (warm 89.2% to 91.2% over 40 seeds, known issue) | 90% | `make test`, bandwidth |
+| Read bandwidth, 32-cycle memory, one line in eight written back by a cluster and read by another | 89% (87.0% to 89.8% over 40 seeds) | 90% (known issue) | `make test`, bandwidth_with_writebacks |
 | Read bandwidth, 120-cycle memory | 79% | reported | `make test`, bandwidth |
 | Read bandwidth, broadcast mode | 100% | reported | `make test`, bandwidth |
 | Seven ports on eight lines, slowest cluster, I/O and held I/O request | 1,111 (464), 1,113 (180), 945 (686) cycles | 2,000 cycles | `make test`, hammer |
@@ -227,43 +227,43 @@ alone.
 Units laid out alone must compose into a block that meets timing, so every
 port delay comes from one boundary budget. On each connection the driving
 unit keeps a share of the 2,353 ps period from the clock edge to its output
-port, and the receiving unit keeps the rest, less a reserve, from its input
-port to a flop. The output max delay of the driver plus the input max delay
-of the receiver is then the period plus the reserve. The table below gives
-the reserve and the default split, which the block's own ports take, so a
-requester, memory or APB master outside the block is given the driver's or
-receiver's share of it.
+port, and the receiving unit keeps the rest, less a reserve for the wire and
+the skew between the units, from its input port to a flop. The clock carries
+its uncertainty on every path, inside a unit and at its ports. Both ends of a
+crossing see it in their own checks, so the driver's output max delay gives
+it back for setup and the receiver's input min delay for hold, and a composed
+path pays it once. The table below gives the reserve and the default split,
+which the block's own ports take, so a requester, memory or APB master
+outside the block is given the driver's or receiver's share of it.
 
 | Item | Value |
 |---|---|
 | Reserve for the wire between units | 150 ps |
 | Reserve for the skew between the clock trees of two units | 50 ps |
-| Reserve for clock uncertainty | 50 ps |
+| Clock uncertainty, setup and hold | 50 ps, 20 ps |
 | Default driver's share, clock edge to output port | 1,050 ps |
 | Default receiver's share, input port to flop | 1,053 ps |
-| Output max delay, block outputs | 1,303 ps |
-| Input max delay, block inputs | 1,300 ps |
-| Shortest clock to output that every output must hold (output min delay -60 ps) | 60 ps |
-| Input min delay, every unit and block input | 10 ps |
+| Output max delay, block outputs | 1,253 ps |
+| Input max delay, block inputs | 1,250 ps |
+| Shortest clock to output that every output must hold (output min delay -60 ps, plus the hold uncertainty) | 80 ps |
+| Input min delay, every unit and block input | 30 ps |
 
 Every connection between two units takes its split from a row of
 `syn/budget_table.tcl`, which `make budget` generates. It synthesizes each
 unit as `make pnr` does, places the units under the block's top module, gives
-every net that crosses between units the 250 ps reserve as a delay and times
-the composed block at the WC corner. A port's share is the latest arrival at
-its driving unit's output, every bit of a bus counted at the latest one,
-plus 100 ps for the driver's own layout. Later arrivals feed forward through
-paths that cross a unit from input to output, so the shares are recomputed
-until none changes. The run fails if a composed path misses with the reserve
-on every crossing. A receiver is left with the composed slack less the
-100 ps margin of the connections that reach it. The table in the repository
-was generated from the RTL before the fill hold of section 4.1. It has 102
-connections, and the composed block meets with the reserve on every crossing,
-with a worst slack of +55 ps on a path from a block input into
-sal_data_buffer (`make budget`). The fill hold added the line buffer output
-`o_fill_pending`, which has no row yet and so takes the default split, and
-which the top level joins by an OR gate with the snoop engine's
-`o_snoop_data_pending` before the tracker table.
+every net that crosses between units the 200 ps reserve as a delay and times
+the composed block at the WC corner with the clock uncertainty. A port's
+share is the latest arrival at its driving unit's output, every bit of a bus
+counted at the latest one, plus 100 ps for the driver's own layout. Later
+arrivals feed forward through paths that cross a unit from input to output,
+so the shares are recomputed until none changes. The run fails if a composed
+path misses with the reserve on every crossing, or if the top level holds a
+cell with an input, whose delay no row could count. A receiver is left with
+the composed slack less the 100 ps margin of the connections that reach it.
+The table in the repository was generated from the final RTL. It has 104
+connections, the top level holds no cell with an input, and the composed block meets with
+the reserve on every crossing, with a worst slack of +134.7 ps on a path from
+a block input into sal_data_buffer (`make budget`).
 
 The flow writes the port delays into the synthesized SDC of a unit once, when
 it makes its first database, so `make pnr` makes that database and the layout
@@ -273,7 +273,7 @@ Port delays are timed from the clock at a flop of the unit, not at its clock
 port. All units sit on one balanced clock tree, so a delay counted from the
 clock port would turn the whole insertion delay into hold margin to be
 repaired with buffers. A receiver's input min delay is the driver's
-guaranteed 60 ps less the skew reserve, so the receiver is hold-fixed for the
+guaranteed 80 ps less the skew reserve, so the receiver is hold-fixed for the
 earliest arrival, and hold is repaired with a margin of 25 ps.
 
 A unit passes when every net is routed,
@@ -349,8 +349,10 @@ Each line is a miss or a gap that is known and not yet closed.
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -927.8 ps (total negative slack -142.6 ns). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
-| Read bandwidth with writebacks | bandwidth_with_writebacks measures 89% against its 90% check, down from 93%, and warm bandwidth fell from 93% to 91% and the 120-cycle figure from 83% to 79%. A fill beat waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. A bank slot kept for fills alone would cut the fill wait to 3 cycles but raise the W and CD wait from 13 to 22 cycles and `T(0)` to 4,643 cycles, and needs a design review first. The test is marked as a known issue. |
-| Warm read bandwidth on some seeds | The bandwidth test measures warm read bandwidth just below 90% on seeds 1009 and 1018 (printed as 90%), against 91% on its listed seed, so the requirement's figure is met with no margin. `bandwidth 1009` is in the test list as a known issue. The cause is the fill wait of the item above. |
+| Read bandwidth with writebacks | bandwidth_with_writebacks measures 89.1% on its listed seed, and 86.95% to 89.81% over 40 seeds (1 to 20 and 1001 to 1020, mean 88.6%), against the 90% of the requirement. A fill beat waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. A bank slot kept for fills alone would cut the fill wait to 3 cycles but raise the W and CD wait from 13 to 22 cycles and `T(0)` to 4,643 cycles, and needs a design review first. The test is marked as a known issue. |
+| Warm read bandwidth on some seeds | The bandwidth test measures warm read bandwidth of 89.24% to 91.16% over 40 seeds (1 to 20 and 1001 to 1020, mean 90.47%), and 7 of them (2, 5, 11, 13, 17, 1009 and 1018) fall below 90%, so the requirement's figure is not met on every seed. Its listed seed measures 90.7%. `bandwidth 1009` is in the test list as a known issue. The cause is the fill wait of the item above. |
+| Erring clean data over a kept dirty copy | A holder that answers with Error and data but without PassDirty may keep a dirty copy (SharedDirty after `SNP_READ_SHARED`). When no other holder passes the line, section 8 of the interface specification takes the data from memory, which is then stale, and the kept filter update marks the requester present. The response is SLVERR, but the specification does not say whether a requester must discard the data of an SLVERR read. |
+| Snoop after a refused request | Section 5.5 lets a snoop reach a cluster between the response of a refused request and its acknowledge, because a refused request holds no line. The cluster model of the testbench and the proof property P1 still treat such a snoop as an error. No test or proof sends one in that window, so nothing fails, but a test that did would fail where the design is right. |
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement for every line request and barrier row: 4,130 cycles for a cluster request or an I/O request that is not held, 4,935 under DVM traffic, 8,174, 12,218 and 32,438 for the second, third and eighth of a run of requests of one I/O port to one line, and up to 28,614 for an I/O barrier. The bank waits of the line buffer (DR38), counted for every beat of every predecessor, take most of the growth from 1,853. Every measured request stayed below 2,000 cycles. |
 | One bound copy left | io_line_limit and the formula check of the review tests compute their bound with a former formula of their own in `dv/tests/sal_review_test_pkg.sv` (1,940 cycles for the hammer terms, against 4,130 in Table 28), which is stricter than the specification's. They do not yet use `dv/tests/sal_bound_pkg.sv`. |
 | Files past 600 lines | sal_data_buffer.sv has about 840 lines with its assertions. |
