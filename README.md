@@ -20,8 +20,8 @@ issues.
 | Lint, elaboration, the whole test list with coverage, mutants and proofs | Pass | `.ci/run` |
 | Protocol and pipeline models | Pass, each within five minutes on two cores | `make model` |
 | Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_mem_port passes. sal_mbd is routed with no DRC violation and misses WC setup by 1.3 ps. sal_regs passes under the budgets of the RTL before the final changes. The snoop engine and the ingress were stopped in routing, and the snoop filter, the tracker table and the line data buffer were not laid out | `make pnr` |
-| One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the RTL before the fill hold of section 4.1 | `make gate` |
-| Full-size design synthesized and timed | Synthesized, worst setup slack -927.8 ps before placement | `make synth SIZE=full` |
+| One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the final RTL | `make gate` |
+| Full-size design synthesized and timed | Synthesized from the final RTL under the clock uncertainty, worst setup slack -938.9 ps before placement | `make synth SIZE=full` |
 
 ## Block diagram
 
@@ -188,26 +188,26 @@ sal_tracker_table (alloc, place, sched, issue, ack, buffer and error) is kept
 as its own module, so ABC maps each of them alone and logic is not optimized
 across their boundaries. The flat table has about 200,000 cells at full size,
 and ABC did not finish it in over an hour. The layout size keeps the flat
-table that `make pnr` lays out. `make synth SIZE=full` took 77 minutes on two
-cores of a machine at a load average of 20 to 28, of which 58 were Yosys and
-17 the flow's timing reports.
+table that `make pnr` lays out. `make synth SIZE=full` took 26 minutes on two
+cores of a machine at a load average of about 9, of which 18 were Yosys and
+7 the flow's timing reports.
 
 | Unit | Layout size | Full size |
 |---|---|---|
-| sal_tracker_table | 37,571 | 193,933 |
-| sal_data_buffer | 40,571 | 74,744 |
-| sal_ingress | 20,105 | 20,323 |
-| sal_mem_port, two instances | 24,319 | 27,702 |
-| sal_snoop_engine | 18,695 | 27,307 |
-| sal_snoop_filter | 13,784 | 21,398 |
-| sal_mbd | 12,802 | 19,183 |
-| sal_regs | 1,397 | 1,351 |
-| Top-level glue | 9 | 9 |
-| Total | 169,253 | 385,950 |
-| Worst setup slack before placement | +39.4 ps | -927.8 ps |
+| sal_tracker_table | 37,650 | 195,795 |
+| sal_data_buffer | 40,658 | 74,943 |
+| sal_ingress | 20,291 | 20,061 |
+| sal_mem_port, two instances | 24,522 | 27,218 |
+| sal_snoop_engine | 18,904 | 27,360 |
+| sal_snoop_filter | 13,784 | 21,702 |
+| sal_mbd | 13,280 | 19,463 |
+| sal_regs | 1,346 | 1,461 |
+| Top-level glue | 1 | 1 |
+| Total | 170,436 | 388,004 |
+| Worst setup slack before placement | +69.0 ps | -938.9 ps |
 | Measured by | `make synth SIZE=layout` | `make synth SIZE=full` |
 
-The full size misses the 2,353 ps period by 928 ps before placement (known
+The full size misses the 2,353 ps period by 939 ps before placement (known
 issues). The worst path starts at the valid flop of a tracker and runs
 through the free tracker picks of sal_tracker_alloc to the admission tracker
 number, through the compare of that number in a tracker slot to its claim
@@ -216,7 +216,7 @@ flop of sal_tracker_alloc (`admit_budget_ok_r`).
 
 ### Layout
 
-The whole block has about 169,000 cells at layout size, far above the 40,000
+The whole block has about 170,000 cells at layout size, far above the 40,000
 cells at which a layout is split, so `make pnr` lays the design out unit by
 unit. Every unit is built with the stock OpenROAD flow on ASAP7 from
 `syn/config.mk` and `syn/constraint.sdc`, with the parameters that the top
@@ -328,16 +328,15 @@ interrupt, in the 400 cycles that follow. The macro models write where a
 mask bit is set, which is the polarity the RAM wrapper assumes, so the run
 cannot confirm that polarity.
 
-The table below gives the results. The netlist was synthesized from the RTL
-before a tracker was held until its last fill beat is written (section 4.1
-of the interface specification), which changes the line buffer, the top
-level and no other unit.
+The table below gives the results on the layout-size netlist of the final
+RTL, as `make synth SIZE=layout` writes it. The reset check compares every
+READY output bit, each group of the port list in its own field.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Reset from X in Icarus, 400 cycles after reset, layout-size netlist of the RTL before the fill hold | Passes, every control output known and idle (build 22 s, run 40 s) | `make gate` (reset check) |
-| gate_mixed, seed 1, on the flattened netlist of the RTL before the fill hold in Verilator | Passes with 165 and 197 memory reads by port, 770 snoops (137 with dirty data), 94 victim snoops and 856 completed transactions (run 2 s) | `make gate` |
-| Build of the gate_mixed testbench | Flattening 141 s, Verilator build 1,277 s on two cores, largest process 4.6 GB and about 7 GB with the C++ compiles | `make gate` |
+| Reset from X in Icarus, 400 cycles after reset | Passes, every control output known and idle (build 14 s, run 23 s) | `make gate` (reset check) |
+| gate_mixed, seed 1, on the flattened netlist in Verilator | Passes with 176 and 188 memory reads by port, 763 snoops (154 with dirty data), 107 victim snoops and 858 completed transactions (run 1 s) | `make gate` |
+| Build of the gate_mixed testbench | Flattening 79 s, Verilator build 883 s on two cores of a machine running three layouts | `make gate` |
 
 ## Known issues
 
@@ -347,7 +346,7 @@ Each line is a miss or a gap that is known and not yet closed.
 |---|---|
 | Layout incomplete | Under the budgets of the final RTL sal_mem_port passes `make pnr`. sal_mbd is routed with no DRC violation but misses WC setup by 1.3 ps on o_b[32], which a flop drives directly. Its 210 ps share has to hold the clock to output of the flop (97 ps), three buffers (86 ps) that the hold repair adds for the 60 ps output hold, and the output buffer (28 ps). The snoop engine (in detailed routing, +4.0 ps WC setup after CTS) and the ingress (in global routing) were stopped to free the machine's memory for the final CI run, and the register file, snoop filter and tracker table had not started under these budgets, because the machine's memory holds only two or three detailed routes at once. An earlier run of the snoop engine stopped in detailed routing when the machine ran out of memory. The line data buffer was not laid out, because its RTL is being changed and it has more than 40,000 cells. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
-| Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -927.8 ps (total negative slack -142.6 ns). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
+| Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -938.9 ps (total negative slack -585.9 ns with the 50 ps setup uncertainty on every path). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
 | Read bandwidth with writebacks | bandwidth_with_writebacks measures 89.1% on its listed seed, and 86.95% to 89.81% over 40 seeds (1 to 20 and 1001 to 1020, mean 88.6%), against the 90% of the requirement. A fill beat waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. A bank slot kept for fills alone would cut the fill wait to 3 cycles but raise the W and CD wait from 13 to 22 cycles and `T(0)` to 4,643 cycles, and needs a design review first. The test is marked as a known issue. |
 | Warm read bandwidth on some seeds | The bandwidth test measures warm read bandwidth of 89.24% to 91.16% over 40 seeds (1 to 20 and 1001 to 1020, mean 90.47%), and 7 of them (2, 5, 11, 13, 17, 1009 and 1018) fall below 90%, so the requirement's figure is not met on every seed. Its listed seed measures 90.7%. `bandwidth 1009` is in the test list as a known issue. The cause is the fill wait of the item above. |
