@@ -657,7 +657,7 @@ Table 8 gives the port events of ``event_cg``.
 -----------
 
 Table 9 gives the figures of the last run of ``make coverage``, made on the
-design at full size in a CI run of the 118 runs of the test list, all passing
+design at full size in a CI run of the 122 runs of the test list, all passing
 but the known issues ``bandwidth_with_writebacks`` and ``bandwidth`` seed
 1009, with the exclusions of Table 6 applied. All 139 cover points were hit.
 
@@ -681,8 +681,8 @@ but the known issues ``bandwidth_with_writebacks`` and ``bandwidth`` seed
      - 61 of 61
      - 43 of 44
    * - ``sal_mbd.sv``
-     - 61 of 61
-     - 57 of 58
+     - 66 of 66
+     - 78 of 78
    * - ``sal_mbd_dvm.sv``
      - 32 of 32
      - 58 of 58
@@ -696,14 +696,14 @@ but the known issues ``bandwidth_with_writebacks`` and ``bandwidth`` seed
      - 19 of 19
      - 24 of 24
    * - ``sal_snoop_engine.sv``
-     - 45 of 46
-     - 84 of 84
+     - 50 of 51
+     - 88 of 88
    * - ``sal_snoop_filter_bank.sv``
      - 41 of 41
      - 66 of 66
    * - ``sal_tracker_ack.sv``
-     - 8 of 8
-     - 18 of 18
+     - 9 of 9
+     - 20 of 20
    * - ``sal_tracker_alloc.sv``
      - 32 of 32
      - 20 of 20
@@ -741,14 +741,14 @@ but the known issues ``bandwidth_with_writebacks`` and ``bandwidth`` seed
      - 8 of 8
      - 28 of 28
    * - ``sal_tracker_table.sv``
-     - 5 of 5
+     - 6 of 6
      - 0 of 0
    * - ``common/``, six files
      - 23 of 23
      - 44 of 44
    * - Total
-     - 607 of 610 (99.5%)
-     - 860 of 862 (99.8%)
+     - 619 of 622 (99.5%)
+     - 887 of 888 (99.9%)
 
 ``sal_home_node.sv``, ``sal_snoop_filter.sv`` and the packages hold no
 statement blocks of their own and do not appear. Table 10 lists the points
@@ -778,15 +778,7 @@ source of the hole line and its neighbours only.
        sal_mbd is not ready to take it, and no new request is loaded.
      - No test of the list finds sal_mbd not ready. ``dvm_complete_queue_full``
        keeps a DVM Complete waiting in the sal_mbd register of C0 while other
-       ports send barriers and DVM messages, but it was added after this run
-       and its coverage has not been measured.
-   * - ``sal_mbd.sv``
-     - Branch
-     - A barrier or refused-request B from sal_mbd is held because its B
-       output is not free.
-     - ``barrier_b_backpressure`` stalls every B at random and holds the B
-       of a write while the AW half of a second barrier is refused, and the
-       does not reach it.
+       ports send barriers and DVM messages, and does not reach it either.
    * - ``sal_mem_queue.sv``
      - Line
      - A request in a memory port queue waits behind a queued write of its

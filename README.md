@@ -168,7 +168,7 @@ the filter clear. Every bound that a test checks is computed in
 | Sync of C1 while C0 sends its DVM Complete during its own barrier, R beat and end | 51, 82 cycles against 540, 572 | section 6.4 | `make test`, dvm_complete_during_barrier |
 | Requests of other ports while C0 owes four DVM Complete beats with RREADY low and two more DVM Completes wait: DVM message of C1, barrier halves of C2, ReadNoSnoop of IO0 and ReadShared of C3 | 21, 12 and 13, 136 and 133 cycles against 540, 61 and 4,130 | section 6.4 | `make test`, dvm_complete_queue_full |
 | C3 answering every snoop after 32 cycles without data: share of the window with eight snoops in flight, and requests of C0 and C1 completed against a run with C3 answering at once | 76.4% of 8,000 cycles, 1,686 against 1,677 requests (0.5%) | 75%, within 5% | `make test`, snoop_slow_cluster |
-| RTL lines and branches covered, 6 points excluded | 99.5% (607 of 610), 99.8% (860 of 862) | 90% | `make coverage` |
+| RTL lines and branches covered, 6 points excluded | 99.5% (619 of 622), 99.9% (887 of 888) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 2 proved equivalent and 2 waived, of 30 | every row | `make mutants` |
 | Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 501 s beside the simulations and mutants | every property | `make formal` |
@@ -359,4 +359,4 @@ Each line is a miss or a gap that is known and not yet closed.
 | Completion bound is not the specification's | The completion task shows a 27-cycle bound, counted from the first VALID, to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 39 and the DR3 case at step 57 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
 | Mutant proofs start from zero | The proofs of M02 and M30 hold only when the registers that reset leaves alone, line RAMs included, start at zero in both copies, not from every common start. M02 is proved at proof size, for the reasons given in `doc/verification.rst` (section 7.2). |
-| Coverage points not reached | Five of 1,472 counted points: one line each in sal_data_buffer, sal_mem_queue and sal_snoop_engine and one branch each in sal_ingress and sal_mbd, which `make coverage` lists in `build/coverage/holes.txt`. Table 10 of `doc/verification.rst` gives the condition of each and why no test reaches it. No test has been added for them. |
+| Coverage points not reached | Four of 1,510 counted points: one line each in sal_data_buffer, sal_mem_queue and sal_snoop_engine and one branch in sal_ingress, which `make coverage` lists in `build/coverage/holes.txt`. Table 10 of `doc/verification.rst` gives the condition of each and why no test reaches it. No test has been added for them. |
