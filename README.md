@@ -354,7 +354,7 @@ Each line is a miss or a gap that is known and not yet closed.
 | Snoop after a refused request | Section 5.5 lets a snoop reach a cluster between the response of a refused request and its acknowledge, because a refused request holds no line. The cluster model of the testbench and the proof property P1 still treat such a snoop as an error. No test or proof sends one in that window, so nothing fails, but a test that did would fail where the design is right. |
 | Bounds above the requirement | Table 28 of the interface specification gives bounds from the first VALID above the 2,000-cycle requirement for every line request and barrier row: 4,130 cycles for a cluster request or an I/O request that is not held, 4,935 under DVM traffic, 8,174, 12,218 and 32,438 for the second, third and eighth of a run of requests of one I/O port to one line, and up to 28,614 for an I/O barrier. The bank waits of the line buffer (DR38), counted for every beat of every predecessor, take most of the growth from 1,853. Every measured request stayed below 2,000 cycles. |
 | One bound copy left | io_line_limit and the formula check of the review tests compute their bound with a former formula of their own in `dv/tests/sal_review_test_pkg.sv` (1,940 cycles for the hammer terms, against 4,130 in Table 28), which is stricter than the specification's. They do not yet use `dv/tests/sal_bound_pkg.sv`. |
-| Files past 600 lines | sal_data_buffer.sv has about 840 lines with its assertions. |
+| Files past 600 lines | sal_data_buffer.sv has about 850 lines with its assertions. sal_snoop_engine.sv and sal_mbd.sv have about 670 and 640 lines of logic before their assertions, past the 600 lines at which a file is split. |
 | Proofs are shallow | Every proof is bounded, at depths of 16 to 30 cycles from reset, which cover the first one or two transactions on a line. No property is proved unbounded, because the harness sees only the ports and can state no inductive invariant. |
 | Completion bound is not the specification's | The completion task shows a 27-cycle bound, counted from the first VALID, to depth 30 with two clusters sending MakeUnique and ReadOnce, not the bound of the specification (section 6.2). |
 | DR3 and DR7 not inside a proof | The DR7 case lies at step 39 and the DR3 case at step 57 of their scripted witnesses, beyond the victims proof (depth 20) and the completion proof (depth 30). |
