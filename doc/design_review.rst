@@ -592,10 +592,9 @@ specification. Table 6 lists the faults found.
        budget). An input minimum delay is no larger than the shortest
        clock-to-output path of the driver, and port delays count from the
        clock at a flop of the unit.
-     - make budget passed with no composed path missing on the RTL before
-       the final changes of the README known issues. make pnr passes
-       for sal_regs. The other units are listed in the README known
-       issues.
+     - make budget passes on the final RTL with no composed path missing.
+       make pnr passes for sal_regs, sal_mbd and sal_mem_port. The other
+       units are listed in the README known issues.
    * - DR33
      - Seven ReadUniques of C0 each wait about 30 cycles for a slow second
        holder after their first three beats and hold the R channel of C0

@@ -19,7 +19,7 @@ issues.
 |---|---|---|
 | Lint, elaboration, the whole test list with coverage, mutants and proofs | Pass | `.ci/run` |
 | Protocol and pipeline models | Pass, each within five minutes on two cores | `make model` |
-| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_mem_port passes. sal_mbd is routed with no DRC violation and misses WC setup by 1.3 ps. sal_regs passes under the budgets of the RTL before the final changes. The snoop engine and the ingress were stopped in routing, and the snoop filter, the tracker table and the line data buffer were not laid out | `make pnr` |
+| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_regs, sal_mbd and sal_mem_port pass. The snoop engine and the ingress are routed with no DRC violation and miss by at most 1.4 ps at WC setup and BC hold. The snoop filter and the tracker table were stopped in detailed routing and the line data buffer before it | `make pnr` |
 | One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the final RTL | `make gate` |
 | Full-size design synthesized and timed | Synthesized from the final RTL under the clock uncertainty, worst setup slack -938.9 ps before placement | `make synth SIZE=full` |
 
@@ -291,18 +291,21 @@ every control output known and idle after reset.
 The table below gives the result of each unit after the final report. Cells
 count every placed instance but fill and tap cells, area is their total in
 µm² and utilization is that area over the core area. Slack is in ps. Run
-time is the sum of the flow's stages on two cores of a machine shared with
-other layouts and test runs. sal_mem_port and sal_mbd were laid out from
-their final RTL under the connection budgets above. The sal_regs row
-comes from the RTL before the final changes and from the budgets of that RTL.
+time is the sum of the flow's stages with three cores for a unit (two for the
+ingress and the snoop filter) on an eight-core machine that ran up to three
+layouts, a synthesis and test runs at once. Every row comes from the final
+RTL under the connection budgets and the clock uncertainty above.
 
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| sal_mem_port | 13,212 | 1,829 | 43.1% | +6.1 | +47.4 | +114.9 | +18.9 | 0 | 104 min | `make pnr UNIT=sal_mem_port` |
-| sal_mbd | 13,526 | 1,945 | 42.2% | -1.3 (fails) | +38.8 | +107.6 | +20.0 | 0 | 106 min | `make pnr UNIT=sal_mbd` |
-| sal_regs, earlier RTL and budgets | 1,836 | 206 | 49.8% | +11.7 | +36.5 | +122.4 | +23.5 | 0 | 28 min | `make pnr UNIT=sal_regs` |
+| sal_regs | 1,873 | 208 | 50.4% | +11.5 | +38.5 | +121.4 | +4.4 | 0 | 4 min | `make pnr UNIT=sal_regs` |
+| sal_mbd | 13,947 | 2,023 | 42.3% | +4.0 | +47.6 | +113.6 | +3.2 | 0 | 27 min | `make pnr UNIT=sal_mbd` |
+| sal_mem_port | 13,899 | 1,882 | 44.3% | +1.7 | +50.1 | +110.9 | +3.3 | 0 | 22 min | `make pnr UNIT=sal_mem_port` |
+| sal_snoop_engine | 22,575 | 2,983 | 45.3% | -0.1 (fails) | +49.1 | +109.5 | -0.7 (fails) | 0 | 37 min | `make pnr UNIT=sal_snoop_engine` |
+| sal_ingress | 27,318 | 3,524 | 48.3% | -1.4 (fails) | +40.5 | +111.6 | -1.2 (fails) | 0 | 61 min | `make pnr UNIT=sal_ingress` |
 
-The routed netlist of sal_mbd passes its gate-level simulation from X.
+The routed netlists of sal_regs and sal_mbd pass their gate-level
+simulations from X.
 
 ### Gate-level test of the block
 
@@ -344,8 +347,8 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the budgets of the final RTL sal_mem_port passes `make pnr`. sal_mbd is routed with no DRC violation but misses WC setup by 1.3 ps on o_b[32], which a flop drives directly. Its 210 ps share has to hold the clock to output of the flop (97 ps), three buffers (86 ps) that the hold repair adds for the 60 ps output hold, and the output buffer (28 ps). The snoop engine (in detailed routing, +4.0 ps WC setup after CTS) and the ingress (in global routing) were stopped to free the machine's memory for the final CI run, and the register file, snoop filter and tracker table had not started under these budgets, because the machine's memory holds only two or three detailed routes at once. An earlier run of the snoop engine stopped in detailed routing when the machine ran out of memory. The line data buffer was not laid out, because its RTL is being changed and it has more than 40,000 cells. |
-| Line data buffer above 40,000 cells | sal_data_buffer has 40,571 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
+| Layout incomplete | Under the final RTL, the clock uncertainty and the regenerated budgets, sal_regs, sal_mbd and sal_mem_port pass `make pnr`. sal_snoop_engine and sal_ingress are routed with no DRC violation but miss by less than 2 ps at two output ports each: WC setup -0.1 ps at o_data_pending[3] and BC hold -0.7 ps at o_job_room[0] in the snoop engine, WC setup -1.4 ps at o_w_write[620] and BC hold -1.2 ps at o_admit_valid in the ingress. The hold repair runs at the WC corner with a 25 ps margin and leaves these paths short at BC. The snoop filter (second detailed routing iteration, about 900 violations left) and the tracker table (second iteration, about 6,000 left) were stopped in detailed routing when the time for the layouts ran out, and the line data buffer was stopped before its detailed routing, because the machine's memory holds only two detailed routes of these units at once. Every layout of these three units so far has stopped in routing. |
+| Line data buffer above 40,000 cells | sal_data_buffer has 40,658 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -938.9 ps (total negative slack -585.9 ns with the 50 ps setup uncertainty on every path). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
 | Read bandwidth with writebacks | bandwidth_with_writebacks measures 89.1% on its listed seed, and 86.95% to 89.81% over 40 seeds (1 to 20 and 1001 to 1020, mean 88.6%), against the 90% of the requirement. A fill beat waits for its bank slot (DR38) and the memory port registers RREADY and W, so fills stall the memory port while writebacks and drains hold the banks. A bank slot kept for fills alone would cut the fill wait to 3 cycles but raise the W and CD wait from 13 to 22 cycles and `T(0)` to 4,643 cycles, and needs a design review first. The test is marked as a known issue. |
