@@ -19,7 +19,7 @@ issues.
 |---|---|---|
 | Lint, elaboration, the whole test list with coverage, mutants and proofs | Pass | `.ci/run` |
 | Protocol and pipeline models | Pass, each within five minutes on two cores | `make model` |
-| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_regs, sal_mbd and sal_mem_port pass. The snoop engine and the ingress are routed with no DRC violation and miss by at most 1.4 ps at WC setup and BC hold. The snoop filter and the tracker table were stopped in detailed routing and the line data buffer before it | `make pnr` |
+| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_regs, sal_mbd and sal_mem_port pass. The snoop engine and the ingress are routed with no DRC violation and miss by at most 1.4 ps at WC setup and BC hold. The snoop filter is routed with no DRC violation and misses by 47.7 ps at WC setup and 16.9 ps at BC hold on its lookup outputs. The tracker table was stopped in detailed routing and the line data buffer before it | `make pnr` |
 | One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the final RTL | `make gate` |
 | Full-size design synthesized and timed | Synthesized from the final RTL under the clock uncertainty, worst setup slack -938.9 ps before placement | `make synth SIZE=full` |
 
@@ -303,6 +303,7 @@ RTL under the connection budgets and the clock uncertainty above.
 | sal_mem_port | 13,899 | 1,882 | 44.3% | +1.7 | +50.1 | +110.9 | +3.3 | 0 | 22 min | `make pnr UNIT=sal_mem_port` |
 | sal_snoop_engine | 22,575 | 2,983 | 45.3% | -0.1 (fails) | +49.1 | +109.5 | -0.7 (fails) | 0 | 37 min | `make pnr UNIT=sal_snoop_engine` |
 | sal_ingress | 27,318 | 3,524 | 48.3% | -1.4 (fails) | +40.5 | +111.6 | -1.2 (fails) | 0 | 61 min | `make pnr UNIT=sal_ingress` |
+| sal_snoop_filter | 18,320 | 13,257 | 41.2% | -47.7 (fails) | +16.5 | +12.2 | -16.9 (fails) | 0 | 63 min | `make pnr UNIT=sal_snoop_filter` |
 
 The routed netlists of sal_regs and sal_mbd pass their gate-level
 simulations from X.
@@ -347,7 +348,7 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the final RTL, the clock uncertainty and the regenerated budgets, sal_regs, sal_mbd and sal_mem_port pass `make pnr`. sal_snoop_engine and sal_ingress are routed with no DRC violation but miss by less than 2 ps at two output ports each: WC setup -0.1 ps at o_data_pending[3] and BC hold -0.7 ps at o_job_room[0] in the snoop engine, WC setup -1.4 ps at o_w_write[620] and BC hold -1.2 ps at o_admit_valid in the ingress. The hold repair runs at the WC corner with a 25 ps margin and leaves these paths short at BC. The snoop filter (second detailed routing iteration, about 900 violations left) and the tracker table (second iteration, about 6,000 left) were stopped in detailed routing when the time for the layouts ran out, and the line data buffer was stopped before its detailed routing, because the machine's memory holds only two detailed routes of these units at once. Every layout of these three units so far has stopped in routing. |
+| Layout incomplete | Under the final RTL, the clock uncertainty and the regenerated budgets, sal_regs, sal_mbd and sal_mem_port pass `make pnr`. sal_snoop_engine and sal_ingress are routed with no DRC violation but miss by less than 2 ps at two output ports each: WC setup -0.1 ps at o_data_pending[3] and BC hold -0.7 ps at o_job_room[0] in the snoop engine, WC setup -1.4 ps at o_w_write[620] and BC hold -1.2 ps at o_admit_valid in the ingress. The hold repair runs at the WC corner with a 25 ps margin and leaves these paths short at BC. sal_snoop_filter is routed with no DRC violation but misses WC setup by 47.7 ps at o_lookup_tracker[6] and BC hold by 16.9 ps at o_lookup_tracker[5]. Its lookup outputs take 1,040 ps (tracker) and 1,420 ps (valid) of the period in the regenerated budget, and the routed unit does not hold that share. The tracker table (second detailed routing iteration, about 6,000 violations left) was stopped in detailed routing when the time for the layouts ran out, and the line data buffer before its detailed routing, because the machine's memory holds only two detailed routes of these units at once. Every layout of these two units so far has stopped in routing. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,658 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -938.9 ps (total negative slack -585.9 ns with the 50 ps setup uncertainty on every path). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
