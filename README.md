@@ -171,8 +171,8 @@ the filter clear. Every bound that a test checks is computed in
 | RTL lines and branches covered, 6 points excluded | 99.5% (619 of 622), 99.9% (887 of 888) | 90% | `make coverage` |
 | Test plan cover points hit | 139 of 139 | every point | `make coverage` |
 | Mutants, killed, proved or waived | 26 killed, 2 proved equivalent and 2 waived, of 30 | every row | `make mutants` |
-| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 501 s beside the simulations and mutants | every property | `make formal` |
-| `.ci/run` on a clean clone with an empty HOME and CI=true, eight cores and two cores (taskset, JOBS=2) | 13.1 min on eight cores, alone on the machine (lint and elab 204 s, coverage 779 s, mutants 616 s, proofs 501 s, side by side), and 53.7 min on two cores with the other six cores busy with two layouts (lint and elab 342 s, coverage 1,325 s, mutants 728 s, proofs 820 s, one after the other). The two-core run was made on the final tree with M08 still naming stress_mixed_stalled, which it failed. The row then took readshared_random, which the eight-core run passed | 30 min, 90 min | `.ci/run` |
+| Proofs at proof size | 5 bounded proofs pass at depths 16 to 30, 3 witnesses found, 377 s beside the simulations and mutants | every property | `make formal` |
+| `.ci/run` on a clean clone with an empty HOME and CI=true, eight cores and two cores (taskset, JOBS=2) | 9.6 min on eight cores, alone on the machine (lint and elab 163 s, coverage 575 s, mutants 476 s, proofs 377 s, side by side), and 34.0 min on two cores while layouts ran on the other cores (lint and elab 162 s, coverage 916 s, mutants 453 s, proofs 508 s, one after the other) | 30 min, 90 min | `.ci/run` |
 | Message model, states and run time on two cores | 4,412,630, 229 s (load average about 30) | 300 s | `make model` |
 | Pipeline model, states and run time on two cores | 1,461,912, 131 s (load average about 30) | 300 s | `make model` |
 
