@@ -8,7 +8,7 @@
 # inputs of others gets the reserve as a net delay, so the composed paths
 # below carry it once per crossing. The driver's share of each connection is
 # the latest arrival at the driving unit's output plus a margin for its
-# layout.
+# layout, and never less than the floor below.
 
 foreach lib $::env(LIBS) { read_liberty $lib }
 foreach netlist $::env(UNIT_NETLISTS) { read_verilog $netlist }
@@ -19,6 +19,12 @@ read_sdc $::env(SDC)
 
 set margin 100
 set step   10
+
+# Every output must hold 80 ps at BC, so hold repair puts about 90 ps of
+# buffers at WC behind a flop that drives a port. A flop-driven output
+# measured 211 ps at WC after repair, so no share is below that plus the
+# margin.
+set hold_floor 300
 
 # Units and their module names
 set units {}
@@ -108,10 +114,12 @@ proc sal_arrival {pin} {
   return [expr {max([get_property $pin arrival_max_rise], [get_property $pin arrival_max_fall])}]
 }
 
-# Every bit of a port reaches its receivers at the latest arrival of the
-# port plus the reserve, as the table gives it to the receiving unit. Later
-# arrivals downstream can raise other ports, so this repeats until no share
-# changes. A constant output has no arrival and keeps the default split.
+# Every bit of a port reaches its receivers at the port's share plus the
+# reserve, which is the input delay the table gives the receiving unit. A
+# unit that passes an input on to an output thus gets the margin for its own
+# layout on top of the driver's. Later arrivals downstream can raise other
+# ports, so this repeats until no share changes. A constant output has no
+# arrival and keeps the default split.
 set shares [dict create]
 for {set round 1} {$round <= 10} {incr round} {
   set latest [dict create]
@@ -125,7 +133,7 @@ for {set round 1} {$round <= 10} {incr round} {
     }
   }
   set next [dict map {key arrival} $latest {
-    expr {int(ceil(($arrival + $margin) / $step)) * $step}
+    expr {int(ceil(max($arrival + $margin, $hold_floor) / $step)) * $step}
   }]
   if {$next eq $shares} {
     break
@@ -135,7 +143,7 @@ for {set round 1} {$round <= 10} {incr round} {
     lassign $crossing module port driver receivers leaves
     set key [list $module $port]
     if {![dict exists $latest $key]} continue
-    set delay [expr {$reserve + [dict get $latest $key] - [sal_arrival $driver]}]
+    set delay [expr {$reserve + [dict get $shares $key] - [sal_arrival $driver]}]
     foreach leaf $leaves {
       set_assigned_delay -net -from $driver -to $leaf $delay
     }

@@ -123,6 +123,7 @@ export POST_FINAL_REPORT_TCL = $(SAL_ROOT)/syn/layout_checks.tcl
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
-# Hold is repaired with a margin, because the repair at the slow corner
-# leaves paths a picosecond or two short at the fast one
-export HOLD_SLACK_MARGIN ?= 25
+# Setup and hold are repaired with a margin, because detailed routing moves
+# the slack of a path repaired on global routes by a picosecond or two
+export SETUP_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN  ?= 25
