@@ -250,20 +250,25 @@ outside the block is given the driver's or receiver's share of it.
 
 Every connection between two units takes its split from a row of
 `syn/budget_table.tcl`, which `make budget` generates. It synthesizes each
-unit as `make pnr` does, places the units under the block's top module, gives
-every net that crosses between units the 200 ps reserve as a delay and times
-the composed block at the WC corner with the clock uncertainty. A port's
-share is the latest arrival at its driving unit's output, every bit of a bus
-counted at the latest one, plus 100 ps for the driver's own layout. Later
-arrivals feed forward through paths that cross a unit from input to output,
-so the shares are recomputed until none changes. The run fails if a composed
-path misses with the reserve on every crossing, or if the top level holds a
-cell with an input, whose delay no row could count. A receiver is left with
-the composed slack less the 100 ps margin of the connections that reach it.
-The table in the repository was generated from the final RTL. It has 104
-connections, the top level holds no cell with an input, and the composed block meets with
-the reserve on every crossing, with a worst slack of +134.7 ps on a path from
-a block input into sal_data_buffer (`make budget`).
+unit as `make pnr` does, places the units under the block's top module and
+times the composed block at the WC corner with the clock uncertainty. Every
+net that crosses between units is given the delay that brings its arrival to
+the driver's share plus the 200 ps reserve, which is the receiver's input
+delay. A port's share is the latest arrival at its driving unit's output,
+every bit of a bus counted at the latest one, plus 100 ps for the driver's
+own layout, and never less than 300 ps. A unit that passes an input on to an
+output thus keeps 100 ps for its own layout on top of its driver's. The floor
+comes from the output hold: every output must hold 80 ps at BC, so hold
+repair puts buffers behind a flop that drives a port, and such an output of
+sal_mbd measured 211 ps at WC after repair. Later arrivals feed forward
+through paths that cross a unit from input to output, so the shares are
+recomputed until none changes. The run fails if a composed path misses, or if
+the top level holds a cell with an input, whose delay no row could count. A
+receiver is left with the composed slack for its own layout. The table in the
+repository was generated from the final RTL. It has 104 connections, the top
+level holds no cell with an input, and the composed block meets with a worst
+slack of +48.8 ps on a path from sal_ingress into sal_tracker_table
+(`make budget`).
 
 The flow writes the port delays into the synthesized SDC of a unit once, when
 it makes its first database, so `make pnr` makes that database and the layout
@@ -274,7 +279,9 @@ port. All units sit on one balanced clock tree, so a delay counted from the
 clock port would turn the whole insertion delay into hold margin to be
 repaired with buffers. A receiver's input min delay is the driver's
 guaranteed 80 ps less the skew reserve, so the receiver is hold-fixed for the
-earliest arrival, and hold is repaired with a margin of 25 ps.
+earliest arrival. Hold is repaired with a margin of 25 ps and setup with one
+of 10 ps, because detailed routing moves the slack of a path repaired on the
+global routes.
 
 A unit passes when every net is routed,
 detailed routing leaves no DRC violation and the worst setup and hold slack is
