@@ -1,5 +1,5 @@
 # ============================================================================
-# layout_checks.tcl : routing and slack per corner after the final report
+# layout_checks.tcl : routing, slack and constraints after the final report
 # ============================================================================
 
 set report_file [file join $::env(REPORTS_DIR) 6_layout_checks.rpt]
@@ -20,6 +20,80 @@ foreach corner $::env(CORNERS) {
       [sta::format_time [$path slack] 1] [get_full_name [$path pin]]]
   }
 }
+
+# Port delays
+# No command returns the delays set on one port, so the constraints are written
+# out with write_sdc and sourced again into a child interpreter that records
+# each clocked set_input_delay and set_output_delay and ignores the rest.
+set sdc_channel [file tempfile sdc_file layout_checks.sdc]
+close $sdc_channel
+write_sdc -no_timestamp $sdc_file
+
+set reader [interp create]
+$reader eval {
+  set delays {input {} output {}}
+
+  proc unknown {args} {}
+  proc get_ports {names} { return $names }
+  proc get_clocks {names} { return $names }
+  proc get_pins {names} { return $names }
+  proc set_input_delay {args} { record_delay input $args }
+  proc set_output_delay {args} { record_delay output $args }
+
+  proc record_delay {direction words} {
+    global delays
+    set edges   {rise fall}
+    set limits  {min max}
+    set clocked 0
+    for {set index 0} {$index < [llength $words] - 1} {incr index} {
+      switch -- [lindex $words $index] {
+        -rise          { set edges rise }
+        -fall          { set edges fall }
+        -min           { set limits min }
+        -max           { set limits max }
+        -clock         { set clocked 1; incr index }
+        -reference_pin { incr index }
+      }
+    }
+    if {!$clocked} {
+      return
+    }
+    foreach port [lindex $words end] {
+      foreach edge $edges {
+        foreach limit $limits {
+          dict set delays $direction $port "$edge $limit" 1
+        }
+      }
+    }
+  }
+}
+$reader eval [list source $sdc_file]
+set port_delays [$reader eval {set delays}]
+interp delete $reader
+file delete $sdc_file
+
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  set missing {}
+  foreach port $ports {
+    set name [get_full_name $port]
+    foreach key {{rise min} {rise max} {fall min} {fall max}} {
+      if {![dict exists $port_delays $direction $name $key]} {
+        lappend missing $name
+        break
+      }
+    }
+  }
+  puts $report [string trim [format "%s_delay_missing %d %s" $direction \
+    [llength $missing] [lindex $missing 0]]]
+}
+
+# Unconstrained endpoints
+set unconstrained {}
+foreach error [sta::check_timing_cmd 0 0 0 0 1 0 0] {
+  lappend unconstrained {*}[lrange $error 1 end]
+}
+puts $report [string trim [format "unconstrained %d %s" [llength $unconstrained] \
+  [lindex $unconstrained 0]]]
 
 # Size
 set block [ord::get_db_block]

@@ -58,6 +58,20 @@ for corner in WC BC; do
   done
 done
 
+# Port delays and unconstrained endpoints
+while read -r key what; do
+  read -r count first < <(awk -v key="$key" '$1 == key { print $2, $3; exit }' "$checks")
+  if ! [[ ${count:-} =~ ^[0-9]+$ ]]; then
+    fail "no $key count"
+  elif [ "$count" != 0 ]; then
+    fail "$count $what, first $first"
+  fi
+done << 'EOF'
+input_delay_missing   inputs without both a min and a max input delay
+output_delay_missing  outputs without both a min and a max output delay
+unconstrained         unconstrained timing endpoints
+EOF
+
 # Summary, with the run time in minutes summed over the stages of the flow
 run_time=$(awk '/^Elapsed time:/ {
     sub(/\[.*/, "", $3); count = split($3, part, ":"); seconds = 0

@@ -285,8 +285,10 @@ global routes.
 
 A unit passes when every net is routed,
 detailed routing leaves no DRC violation and the worst setup and hold slack is
-not negative at the WC and at the BC corner. `make pnr UNIT=<module>` runs one
-unit, and `make pnr` runs them all in turn.
+not negative at the WC and at the BC corner. Every input but the clock and
+every output must also carry both a min and a max delay, and no timing endpoint
+may be left unconstrained. `make pnr UNIT=<module>` runs one unit, and
+`make pnr` runs them all in turn.
 
 The reset paths are cut in the SDC until placement has buffered the reset net,
 and are timed from CTS on. A unit with a testbench in `dv/gate` also has its
