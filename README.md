@@ -19,7 +19,7 @@ issues.
 |---|---|---|
 | Lint, elaboration, the whole test list with coverage, mutants and proofs | Pass | `.ci/run` |
 | Protocol and pipeline models | Pass, each within five minutes on two cores | `make model` |
-| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_regs, sal_mbd and sal_mem_port pass. The snoop engine and the ingress are routed with no DRC violation and miss by at most 1.4 ps at WC setup and BC hold. The snoop filter is routed with no DRC violation and misses by 47.7 ps at WC setup and 16.9 ps at BC hold on its lookup outputs. The tracker table was stopped in detailed routing and the line data buffer before it | `make pnr` |
+| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_regs, sal_mbd, sal_mem_port, sal_snoop_engine, sal_ingress and sal_snoop_filter pass. The line data buffer is routed with no DRC violation and misses WC setup by 2.6 ps at a flop-driven output. The tracker table had not finished detailed routing | `make pnr` |
 | One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the final RTL | `make gate` |
 | Full-size design synthesized and timed | Synthesized from the final RTL under the clock uncertainty, worst setup slack -938.9 ps before placement | `make synth SIZE=full` |
 
@@ -300,22 +300,31 @@ every control output known and idle after reset.
 The table below gives the result of each unit after the final report. Cells
 count every placed instance but fill and tap cells, area is their total in
 µm² and utilization is that area over the core area. Slack is in ps. Run
-time is the sum of the flow's stages with three cores for a unit (two for the
-ingress and the snoop filter) on an eight-core machine that ran up to three
-layouts, a synthesis and test runs at once. Every row comes from the final
-RTL under the connection budgets and the clock uncertainty above.
+time is the wall-clock sum of the flow's stages with two cores for a unit
+(four for the line data buffer and six for the tracker table) on an
+eight-core machine that ran up to five layouts at once. Detailed routes
+waited for memory, and the snoop filter and the line data buffer were paused
+in detailed routing for the same reason, so the run times are long. Every row
+comes from the final RTL under the budget table, the SDC and the flow
+settings in the repository, with all three port checks at zero.
 
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| sal_regs | 1,873 | 208 | 50.4% | +11.5 | +38.5 | +121.4 | +4.4 | 0 | 4 min | `make pnr UNIT=sal_regs` |
-| sal_mbd | 13,947 | 2,023 | 42.3% | +4.0 | +47.6 | +113.6 | +3.2 | 0 | 27 min | `make pnr UNIT=sal_mbd` |
-| sal_mem_port | 13,899 | 1,882 | 44.3% | +1.7 | +50.1 | +110.9 | +3.3 | 0 | 22 min | `make pnr UNIT=sal_mem_port` |
-| sal_snoop_engine | 22,575 | 2,983 | 45.3% | -0.1 (fails) | +49.1 | +109.5 | -0.7 (fails) | 0 | 37 min | `make pnr UNIT=sal_snoop_engine` |
-| sal_ingress | 27,318 | 3,524 | 48.3% | -1.4 (fails) | +40.5 | +111.6 | -1.2 (fails) | 0 | 61 min | `make pnr UNIT=sal_ingress` |
-| sal_snoop_filter | 18,320 | 13,257 | 41.2% | -47.7 (fails) | +16.5 | +12.2 | -16.9 (fails) | 0 | 63 min | `make pnr UNIT=sal_snoop_filter` |
+| sal_regs | 1,886 | 209 | 50.5% | +60.6 | +36.3 | +188.6 | +23.3 | 0 | 12 min | `make pnr UNIT=sal_regs` |
+| sal_mbd | 14,291 | 2,051 | 42.9% | +17.4 | +51.5 | +180.6 | +22.2 | 0 | 87 min | `make pnr UNIT=sal_mbd` |
+| sal_mem_port | 13,962 | 1,885 | 44.4% | +5.9 | +52.0 | +183.7 | +16.6 | 0 | 87 min | `make pnr UNIT=sal_mem_port` |
+| sal_snoop_engine | 23,027 | 3,014 | 45.8% | +11.5 | +45.7 | +166.5 | +17.5 | 0 | 150 min | `make pnr UNIT=sal_snoop_engine` |
+| sal_ingress | 27,532 | 3,542 | 48.5% | +15.2 | +40.4 | +173.8 | +17.6 | 0 | 116 min | `make pnr UNIT=sal_ingress` |
+| sal_snoop_filter | 18,733 | 13,282 | 41.3% | +10.9 | +50.7 | +103.4 | +8.8 | 0 | 221 min | `make pnr UNIT=sal_snoop_filter` |
+| sal_data_buffer | 48,400 | 7,131 | 45.2% | -2.6 (fails) | +34.6 | +96.0 | +2.6 | 0 | 221 min | `make pnr UNIT=sal_data_buffer` |
+| sal_tracker_table | not finished | | | | | | | | | `make pnr UNIT=sal_tracker_table` |
 
-The routed netlists of sal_regs and sal_mbd pass their gate-level
-simulations from X.
+The tracker table was still in its first pass of detailed routing when this
+table was written. After global routing and its repair, its worst WC setup
+slack was +9.2 ps (i_sf_lookup_valid[0] to the claim budget flop of
+sal_tracker_alloc) and its worst BC hold slack -0.02 ps (i_sf_response[16] to
+o_mem_request[41]). The routed netlists of sal_regs and sal_mbd pass their
+gate-level simulations from X.
 
 ### Gate-level test of the block
 
@@ -357,7 +366,7 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the final RTL, the clock uncertainty and the regenerated budgets, sal_regs, sal_mbd and sal_mem_port pass `make pnr`. sal_snoop_engine and sal_ingress are routed with no DRC violation but miss by less than 2 ps at two output ports each: WC setup -0.1 ps at o_data_pending[3] and BC hold -0.7 ps at o_job_room[0] in the snoop engine, WC setup -1.4 ps at o_w_write[620] and BC hold -1.2 ps at o_admit_valid in the ingress. The hold repair runs at the WC corner with a 25 ps margin and leaves these paths short at BC. sal_snoop_filter is routed with no DRC violation but misses WC setup by 47.7 ps at o_lookup_tracker[6] and BC hold by 16.9 ps at o_lookup_tracker[5]. Its lookup outputs take 1,040 ps (tracker) and 1,420 ps (valid) of the period in the regenerated budget, and the routed unit does not hold that share. The tracker table (second detailed routing iteration, about 6,000 violations left) was stopped in detailed routing when the time for the layouts ran out, and the line data buffer before its detailed routing, because the machine's memory holds only two detailed routes of these units at once. Every layout of these two units so far has stopped in routing. |
+| Layout incomplete | Under the final RTL, budget table and flow settings, six of the eight units pass `make pnr` with every port check at zero. sal_data_buffer is routed with no DRC violation but misses WC setup by 2.6 ps at o_drain_data[214], a flop-driven output with a 300 ps share. Its flop drives the port through four hold buffers (about 144 ps at WC) that hold repair needs for the 80 ps output hold at BC, and the share floor of 300 ps does not cover them. Its worst BC hold slack is +2.6 ps. The tracker table had not finished detailed routing when the results were written (first pass, about 5,500 violations). After its global routing repair it showed WC setup +9.2 ps and BC hold -0.02 ps (i_sf_response[16] to o_mem_request[41], a path through four cells that hold repair left 0.02 ps short), so it may still miss. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,658 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -938.9 ps (total negative slack -585.9 ns with the 50 ps setup uncertainty on every path). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
