@@ -19,7 +19,7 @@ issues.
 |---|---|---|
 | Lint, elaboration, the whole test list with coverage, mutants and proofs | Pass | `.ci/run` |
 | Protocol and pipeline models | Pass, each within five minutes on two cores | `make model` |
-| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_regs, sal_mbd, sal_mem_port, sal_snoop_engine, sal_ingress and sal_snoop_filter pass. The line data buffer is routed with no DRC violation and misses WC setup by 2.6 ps at a flop-driven output. The tracker table had not finished detailed routing | `make pnr` |
+| Layout of every unit, routed with no DRC violation and no negative slack at WC and BC | sal_regs, sal_mbd, sal_mem_port, sal_snoop_engine, sal_ingress and sal_snoop_filter pass. The line data buffer is routed with no DRC violation and misses WC setup by 2.6 ps at a flop-driven output. The tracker table was stopped in detailed routing | `make pnr` |
 | One top-level test on the synthesized netlist, and reset from X with every control output known | Pass on the layout-size netlist of the final RTL | `make gate` |
 | Full-size design synthesized and timed | Synthesized from the final RTL under the clock uncertainty, worst setup slack -938.9 ps before placement | `make synth SIZE=full` |
 
@@ -317,10 +317,10 @@ settings in the repository, with all three port checks at zero.
 | sal_ingress | 27,532 | 3,542 | 48.5% | +15.2 | +40.4 | +173.8 | +17.6 | 0 | 116 min | `make pnr UNIT=sal_ingress` |
 | sal_snoop_filter | 18,733 | 13,282 | 41.3% | +10.9 | +50.7 | +103.4 | +8.8 | 0 | 221 min | `make pnr UNIT=sal_snoop_filter` |
 | sal_data_buffer | 48,400 | 7,131 | 45.2% | -2.6 (fails) | +34.6 | +96.0 | +2.6 | 0 | 221 min | `make pnr UNIT=sal_data_buffer` |
-| sal_tracker_table | not finished | | | | | | | | | `make pnr UNIT=sal_tracker_table` |
+| sal_tracker_table | stopped in routing | | | | | | | | | `make pnr UNIT=sal_tracker_table` |
 
-The tracker table was still in its first pass of detailed routing when this
-table was written. After global routing and its repair, its worst WC setup
+The tracker table was stopped in its second pass of detailed routing (about
+4,200 violations left), when the time for the layouts ran out. After global routing and its repair, its worst WC setup
 slack was +9.2 ps (i_sf_lookup_valid[0] to the claim budget flop of
 sal_tracker_alloc) and its worst BC hold slack -0.02 ps (i_sf_response[16] to
 o_mem_request[41]). The routed netlists of sal_regs and sal_mbd pass their
@@ -366,7 +366,7 @@ Each line is a miss or a gap that is known and not yet closed.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the final RTL, budget table and flow settings, six of the eight units pass `make pnr` with every port check at zero. sal_data_buffer is routed with no DRC violation but misses WC setup by 2.6 ps at o_drain_data[214], a flop-driven output with a 300 ps share. Its flop drives the port through four hold buffers (about 144 ps at WC) that hold repair needs for the 80 ps output hold at BC, and the share floor of 300 ps does not cover them. Its worst BC hold slack is +2.6 ps. The tracker table had not finished detailed routing when the results were written (first pass, about 5,500 violations). After its global routing repair it showed WC setup +9.2 ps and BC hold -0.02 ps (i_sf_response[16] to o_mem_request[41], a path through four cells that hold repair left 0.02 ps short), so it may still miss. |
+| Layout incomplete | Under the final RTL, budget table and flow settings, six of the eight units pass `make pnr` with every port check at zero. sal_data_buffer is routed with no DRC violation but misses WC setup by 2.6 ps at o_drain_data[214], a flop-driven output with a 300 ps share. Its flop drives the port through four hold buffers (about 144 ps at WC) that hold repair needs for the 80 ps output hold at BC, and the share floor of 300 ps does not cover them. Its worst BC hold slack is +2.6 ps. The tracker table was stopped in its second pass of detailed routing (about 4,200 violations left) when the time for the layouts ran out, because it routes alone in the machine's memory and started last. After its global routing repair it showed WC setup +9.2 ps and BC hold -0.02 ps (i_sf_response[16] to o_mem_request[41], a path through four cells that hold repair left 0.02 ps short), so it may still miss. |
 | Line data buffer above 40,000 cells | sal_data_buffer has 40,658 cells at layout size against the 40,000 at which a layout is split, after the bank slots of DR38 and the registered READY outputs of the budget. A stream queue depth of three, or a fill register moved into the memory port, would bring it below. |
 | Full size misses timing | `make synth SIZE=full` completes with the tracker table's slots and parts kept as their own modules, and the worst setup slack before placement is -938.9 ps (total negative slack -585.9 ns with the 50 ps setup uncertainty on every path). The worst path is the admission budget loop of sal_tracker_alloc through the claim outputs of the 64 tracker slots, which meets timing at layout size. The failing paths have not been fixed in the RTL, and only the worst path was read. How much of the miss comes from the kept boundaries, across which ABC does not optimize, is not known. |
 | Slot-step check of the line buffer removed | The assertion that the owner of bank b + 1 is the owner that bank b had one cycle earlier was removed when it failed in every test with its past value sampled from a signal. In a unit harness the owners step as section 6.2 assumes, and the failure came from `$past` returning the present value in the first cycle after reset. A check that keeps the owners of the previous cycle in its own flops was written there but is not in the design yet. The wait bound of every writer and reader is still checked. |
